@@ -349,8 +349,9 @@ package omp_pkg;
     omp_lane_kind_e   kind;
     logic             conj_a;  // multiply by the conjugate of operand a
     logic             first;   // first row or fold of an accumulation
-    logic             last;    // last fold of a DOT, last op of a search
-    logic             new_search;  // first SQUARE or DOT_SEARCH of an atom search
+    logic             last;    // last fold of a DOT or DOT_SEARCH
+    logic             new_search;  // first op of an atom search, clears the best
+    logic             end_search;  // last op of an atom search, reports the best
     logic [AtomW-1:0] atom;    // index of lane 0 (SQUARE) or of the atom (DOT_SEARCH)
     logic             atom_masked;  // DOT_SEARCH: atom excluded
     logic [ShiftW-1:0] shift;  // correlation shift before the square

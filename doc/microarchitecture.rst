@@ -1,0 +1,171 @@
+Microarchitecture
+=================
+
+The engine is seven units around one complex MAC array. The job manager
+fetches work and writes results, the DMA owns the AXI4 port, the
+dictionary store holds two dictionary slots in 128 SECDED banks, and the
+sequencer drives the array, the orthogonalizer and the LS unit one
+micro-op per cycle. ``rtl/omp_top.sv`` wires the units, and
+``rtl/omp_pkg.sv`` holds every type that crosses a unit boundary.
+
+This note fixes what passes between units. What is seen at the block's
+ports is in ``interface.rst`` and the arithmetic is in ``numerics.rst``.
+
+Conventions
+-----------
+
+- One clock. Every unit output is driven from a flop unless a row below
+  says otherwise.
+- A valid/ready pair transfers when both are high in the same cycle. Valid
+  never waits for ready, and the payload holds while valid is high and
+  ready is low.
+- A fixed latency L means that an input presented in cycle t gives its
+  output in cycle t + L.
+- ``rhu(x, s)`` is a right shift by s with the rounding bit added first,
+  ``(x + 2**(s-1)) >>> s`` for s > 0, and x itself for s = 0.
+  ``sat(x, w)`` clamps x to a w-bit two's complement range.
+- Unit latencies are package constants in ``omp_pkg``. A unit that needs
+  a different latency changes the constant, and the sequencer follows it.
+
+DMA clients
+-----------
+
+The DMA serves four clients: descriptor reads and pilot reads for the job
+manager, dictionary-load reads for the dictionary store, and one write
+client for the job manager.
+
+- A request is an ``omp_dma_req_t`` (16-byte aligned address, count of
+  16-byte beats). A client has one request in flight at a time and issues
+  the next one only after the previous one's done pulse.
+- The DMA cuts a request into INCR bursts of 16-byte beats that never cross
+  a 4 KiB boundary. Job bursts are at most 64 beats and load bursts at most
+  64 beats. At most 8 reads are outstanding, of which at most 2 are load
+  bursts, so a job read always finds a free slot.
+- Read beats come back to the client in address order with ``beat_last``
+  on the request's final beat. The descriptor and pilot clients take a beat
+  in every cycle (they have no ready). The load client has a ready, and
+  the DMA holds its beats in a two-burst load buffer whose space is
+  reserved when the AR is issued, so RREADY stays high.
+- Every beat of a failed burst is still delivered. The done pulse comes
+  after the last beat and carries the first non-OKAY response seen
+  (SLVERR or DECERR), or OKAY.
+- A write request is followed by its data beats on a valid/ready channel
+  with strobes and ``last``. Its done pulse comes once every B response of
+  the request has arrived and carries the first non-OKAY response.
+- AXI IDs: descriptor reads 0, pilot reads 1, load reads 2, writes 0.
+  Read data is routed by RID. Bursts of one ID return in order.
+
+Job handshake
+-------------
+
+- The job manager offers admitted jobs in ring order on ``job_valid`` /
+  ``job_ready``. The sequencer raises ``job_ready`` when the array is
+  free for a new job, and the watchdog of the accepted job starts in the
+  transfer cycle.
+- ``pilot_ready`` is high while the pilot buffer holds the complete
+  pilots of the oldest accepted job that has not yet consumed them. The
+  sequencer moves them into the residual and pulses ``pilot_free`` when
+  the buffer may be refilled. The job manager starts the next job's pilot
+  read only after that pulse.
+- Each admitted job carries ``rset``, the result-state set it owns. The
+  job manager gives the two sets alternately and admits a job only when a
+  set is free. A set is free again once the job manager has written that
+  job's result buffer.
+- ``done_valid`` / ``done_ready`` carries one ``omp_done_t`` per accepted
+  job, in acceptance order, after the LS unit has filled the job's result
+  set. A job stopped before any atom still passes through a back
+  substitution with support zero, so the final energy reaches its set.
+- ``kill_valid`` with a ring index stops that job only. The sequencer and
+  the LS unit acknowledge on ``kill_ack`` once the named job's datapath
+  work has stopped.
+
+Dictionary reads
+----------------
+
+A read request presented with ``rd_valid_i`` in cycle t returns
+``rd_data_o`` in cycle t + ``DictReadLatency``. Datapath reads have the
+highest priority and are never refused. Lane l receives:
+
+- ``DictRdRow``: entry (``row``, ``atom`` + l), with ``atom`` a multiple
+  of LANES inside the full atom groups.
+- ``DictRdCol``: entry (``fold`` * LANES + l, ``atom``) for any atom,
+  full group or packed group. Lanes whose row is at or above the job's M
+  are masked: their banks are not enabled, they raise no ECC flag and they
+  read zero.
+
+``ecc_valid_o`` is high with the data when any enabled bank corrected a
+single-bit error or found a double-bit error, and carries the ring index
+of the request.
+
+Lane micro-op
+-------------
+
+The sequencer presents one ``omp_lane_op_t`` per cycle with operands
+``a`` and ``b`` for every lane. The orthogonalizer drives the operands
+from flops, already aligned with the op. Lanes that take no part in an
+operation are given zero operands. For every lane the product is
+``p = (conj_a ? conj(a) : a) * b``, exact, 37 bits a component.
+
+==================  =========================================================
+kind                effect
+==================  =========================================================
+``LaneMul``         ``prod_o`` carries p in cycle t + ``LaneMulLatency``.
+``LaneMac``         acc = (first ? 0 : acc) + p. ``acc_o`` shows the new
+                    value from cycle t + ``LaneAccLatency``. p also appears
+                    on ``prod_o``.
+``LaneDot``         S = sum of p over all lanes. A fold accumulator takes S
+                    on ``first`` and adds S otherwise. On ``last`` the fold
+                    sum leaves on ``sum_o`` with the op's ``tag`` in cycle
+                    t + ``TreeLatency``.
+``LaneSquare``      Uses each accumulator after every MAC issued before it.
+                    c = sat(rhu(acc, shift), 18) per component, and
+                    mag = c.re^2 + c.im^2. Lanes with ``lane_mask`` set are
+                    candidates with atom index ``atom`` + l.
+``LaneDotSearch``   A DOT whose fold sum on ``last`` is rounded and squared
+                    as above, as one candidate with index ``atom`` unless
+                    ``atom_masked``.
+==================  =========================================================
+
+Within one search the candidates arrive in increasing atom order. The
+winner of a SQUARE is the largest magnitude with the lowest index on a
+tie. A candidate replaces the running best only when it is strictly
+larger. ``new_search`` clears the running best before the op is applied,
+and ``end_search`` reports it in cycle t + ``SearchLatency``:
+``best_found`` is low when no candidate was seen.
+
+LS unit operations
+------------------
+
+``omp_ls_op_t`` moves on ``op_valid`` / ``op_ready``. ``op_ready`` is low
+while the unit cannot take the op, for instance while a back substitution
+still reads the R and z store.
+
+==============  =============================================================
+kind            effect
+==============  =============================================================
+``LsPivot``     s = binary32(value.re * 2^exponent). The pivot result for
+                column ``col`` leaves on ``pivot_valid_o``: accept when
+                s is not below the pivot threshold, and then the reciprocal
+                square root, its lane mantissa and shift. On accept the
+                unit keeps 1/R(col, col).
+``LsStoreR``    R(row, col) = binary32(value * 2^exponent), per component.
+``LsStoreZ``    z(col) = binary32(value * 2^exponent), and ``atom`` is
+                entry ``col`` of the job's support list.
+``LsBacksub``   Solves R x = z for ``support`` columns into result set
+                ``rset`` together with the support list and ``energy``,
+                then pulses ``bs_done_valid_o``.
+==============  =============================================================
+
+The job manager reads a result set through ``rd_set`` and ``rd_index``.
+Atom and coefficient (real part in bits 31:0) follow one cycle later, and
+``rd_energy`` shows the set's final energy.
+
+Dictionary loads
+----------------
+
+``load_start`` is a one-cycle pulse with ``load_desc`` stable. The
+dictionary store checks the shape first, and a refused load leaves every
+slot as it was. The job manager keeps ``slot_in_use`` high for a slot
+while any job that passed its check on that slot has not completed, and
+the load's first bank write waits until it is low. ``load_done`` pulses
+with the final ``load_status``.

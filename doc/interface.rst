@@ -1,0 +1,289 @@
+Interface
+=========
+
+The host talks to the engine through a 32-bit APB4 register port and
+through two rings in memory. Jobs are 64-byte descriptors in a 256-entry
+submission ring, and every consumed descriptor produces exactly one
+16-byte entry in a 256-entry completion ring. The engine reads
+descriptors, pilots and dictionaries and writes results over one 128-bit
+AXI4 manager port, and raises one level interrupt.
+
+Ports
+-----
+
+==============  ======  ===========  =============================================
+port            dir     type         meaning
+==============  ======  ===========  =============================================
+``clk_i``       in      logic        the only clock, 400 MHz target
+``rst_ni``      in      logic        asynchronous active-low reset, released
+                                     synchronously inside the block
+``apb_req_i``   in      apb_req_t    APB4 request: paddr, pprot, psel, penable,
+                                     pwrite, pwdata, pstrb
+``apb_rsp_o``   out     apb_rsp_t    APB4 response: pready, prdata, pslverr
+``axi_req_o``   out     axi_req_t    AXI4 manager request channels (AW, W, AR,
+                                     and the B and R ready)
+``axi_rsp_i``   in      axi_rsp_t    AXI4 manager response channels
+``irq_o``       out     logic        level interrupt
+==============  ======  ===========  =============================================
+
+The bus structs are type parameters of ``omp_top`` and are accessed by
+field name. The defaults in ``omp_pkg`` have a 4-bit AXI ID, a 48-bit
+address and 128-bit data. The build is chosen by the ``Cfg`` parameter
+(``omp_cfg_t``).
+
+AXI4 use
+--------
+
+- Every burst is INCR with 16-byte beats (AxSIZE 4), at most 64 beats, and
+  never crosses a 4 KiB boundary. AxCACHE is 0011 and AxPROT, AxLOCK and
+  AxQOS are zero. Write strobes are all ones.
+- At most 8 reads are outstanding, of which at most 2 are dictionary-load
+  bursts. RREADY is high whenever the engine is out of reset.
+- IDs: 0 for descriptor reads and all writes, 1 for pilot reads, 2 for
+  dictionary-load reads. The engine accepts read data interleaved between
+  IDs.
+- SLVERR and DECERR are both treated as errors of the transfer that got
+  them.
+
+Reset
+-----
+
+While ``rst_ni`` is low and until its synchronized release, PREADY is low
+and every AXI valid and ready is low, so no port accepts a transfer. Reset
+returns every register to its reset value, clears both ring pointers, the
+completion sequence and the phase, the error log and the counters, and
+leaves both dictionary slots EMPTY, because RAM contents are not trusted
+after reset. The AXI interconnect and memory must be reset together with
+the engine. An APB access may start in the first cycle after the release.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned offsets. The APB port has
+no wait states. An access gets PSLVERR, and a write has no effect, when
+the address is unmapped, when a write goes to a read-only register, when
+a write has PSTRB other than ``1111``, or when the written value is
+illegal as stated for the register. Reads of write-only registers return
+zero.
+
+=======  ===================  ======  ===========  ===========================================
+offset   name                 access  reset        fields
+=======  ===================  ======  ===========  ===========================================
+0x000    ID                   RO      0x4F4D5031   engine identifier
+0x004    BUILD_LANES_K        RO      build        [15:0] LANES, [31:16] K_MAX
+0x008    BUILD_M_N            RO      build        [15:0] M_MAX, [31:16] N_MAX
+0x00C    CTRL                 RW      0            [0] ENABLE: fetch submissions
+0x010    STATUS               RO      0            [0] BUSY: a job is admitted or a completion
+                                                   is pending, [1] LOAD_BUSY
+0x020    SQ_BASE_LO           RW      0            submission ring base [31:0], 64-byte aligned
+0x024    SQ_BASE_HI           RW      0            [15:0] base [47:32]
+0x028    SQ_TAIL              RW      0            [8:0] tail (doorbell)
+0x02C    SQ_HEAD              RO      0            [8:0] head
+0x030    CQ_BASE_LO           RW      0            completion ring base [31:0], 16-byte aligned
+0x034    CQ_BASE_HI           RW      0            [15:0] base [47:32]
+0x038    CQ_TAIL              RO      0            [8:0] tail
+0x03C    CQ_HEAD              RW      0            [8:0] head
+0x040    IRQ_STATUS           W1C     0            [0] COMPLETION, [1] ERROR, [2] LOAD_DONE
+0x044    IRQ_ENABLE           RW      0            same bits as IRQ_STATUS
+0x048    WATCHDOG_LIMIT       RW      0x000F4240   cycles, 0 disables the watchdog
+0x04C    ABORT                WO      --           [7:0] ring index of the job to abort
+0x050    PIVOT_THRESHOLD      RW      0x39800000   binary32, positive normal
+0x054    REJECT_LIMIT         RW      4            [7:0] pivot rejections allowed per job
+0x058    STALL_RATIO          RW      0            binary32 rho, 0 to 1
+0x05C    CQ_SEQUENCE          RO      1            sequence number of the next completion
+0x060    LOAD_SRC_LO          RW      0            load source [31:0], 16-byte aligned
+0x064    LOAD_SRC_HI          RW      0            [15:0] source [47:32]
+0x068    LOAD_SHAPE           RW      0            [15:0] M, [31:16] N
+0x06C    LOAD_DICT_ID         RW      0            dictionary ID
+0x070    LOAD_CRC             RW      0            expected CRC-32 of the M*N*4 bytes
+0x074    LOAD_CTRL            WO      --           [0] START, [1] ABORT, [8] SLOT
+0x078    LOAD_STATUS          RO      0            [3:0] load status, [8] slot of the last load
+0x080    SLOT0_STATE          RO      0            [1:0] slot state
+0x084    SLOT0_SHAPE          RO      0            [15:0] M, [31:16] N
+0x088    SLOT0_DICT_ID        RO      0            dictionary ID
+0x090    SLOT1_STATE          RO      0            as slot 0
+0x094    SLOT1_SHAPE          RO      0
+0x098    SLOT1_DICT_ID        RO      0
+0x0A0    ERRLOG_STATUS        RO      0            [4:0] entries held, [31:16] entries lost
+0x0A4    ERRLOG_ENTRY0        RO      0            oldest entry: [7:0] code, [15:8] ring index,
+                                                   [16] source (0 job, 1 dictionary)
+0x0A8    ERRLOG_ENTRY1        RO      0            job tag, or dictionary ID
+0x0AC    ERRLOG_ENTRY2        RO      0            detail: [0] slot, [8:1] bank, [31:16] address
+0x0B0    ERRLOG_POP           WO      --           any write removes the oldest entry
+0x0C0    CNT_JOBS             RO      0            completions written
+0x0C4    CNT_JOB_ERRORS       RO      0            completions with status other than OK
+0x0C8    CNT_ECC_CORRECTED    RO      0            single-bit errors corrected
+0x0CC    CNT_ECC_FATAL        RO      0            double-bit errors found
+0x0D0    CNT_AXI_ERRORS       RO      0            SLVERR or DECERR responses
+0x0D4    CNT_WATCHDOG         RO      0            watchdog expiries
+0x0D8    CNT_ABORTS           RO      0            aborts that killed a job
+0x0DC    CNT_ABORTS_IGNORED   RO      0            aborts that named no live job
+0x0E0    CNT_PIVOT_REJECTS    RO      0            pivot rejections
+0x0E4    CNT_LOAD_FAILS       RO      0            loads that ended other than OK
+0x0E8    CNT_COMPLETION_ERR   RO      0            failed completion-entry writes
+0x100    SCRUB_INTERVAL       RW      0            cycles between scrub steps, 0 stops
+=======  ===================  ======  ===========  ===========================================
+
+Counters saturate at 0xFFFFFFFF. The error log holds 16 entries, and an
+entry pushed into a full log is counted as lost.
+
+Illegal writes, answered with PSLVERR:
+
+- SQ_BASE_LO not 64-byte aligned, CQ_BASE_LO and LOAD_SRC_LO not 16-byte
+  aligned, or any ring base written while CTRL.ENABLE is set.
+- SQ_TAIL more than 256 entries ahead of SQ_HEAD, that is
+  ``(tail - head) mod 512 > 256``.
+- CQ_HEAD ahead of CQ_TAIL, that is ``(tail - head) mod 512 > 256``.
+- PIVOT_THRESHOLD that is not a positive normal binary32 number, and
+  STALL_RATIO that is not a number from 0 to 1.
+- LOAD_CTRL with START while a load is running, or with START and ABORT
+  together.
+
+Ring pointers count modulo 512. The ring index of an entry is the
+pointer's low 8 bits, and bit 8 tells the laps apart.
+
+Submission descriptor
+---------------------
+
+=======  ======  ==========================================================
+offset   bits    field
+=======  ======  ==========================================================
+0x00     31:0    tag, returned in the completion
+0x04     15:0    M, measurements
+0x04     31:16   N, atoms
+0x08     7:0     K, largest support
+0x08     8       slot
+0x08     31:9    reserved, must be zero
+0x0C     31:0    dictionary ID the job expects in the slot
+0x10     63:0    pilot address, 16-byte aligned, below 2^48
+0x18     63:0    result address, 16-byte aligned, below 2^48
+0x20     31:0    energy threshold, binary32
+0x24     --      reserved up to 0x3F, ignored
+=======  ======  ==========================================================
+
+Pilots are M words of 32 bits at the pilot address, I in bits 15:0 and Q
+in bits 31:16, 16-bit two's complement. The engine reads
+``ceil(M / 4)`` beats and ignores the bytes past the M-th word.
+
+Descriptor checks, in this order, the first failing one deciding:
+
+1. DESC_INVALID: M outside 1 to M_MAX, N outside 1 to N_MAX, M*N above
+   131,072, K outside 1 to K_MAX, K above M or above N, a reserved bit set,
+   a misaligned or out-of-range address, or a threshold that is NaN,
+   infinite or below zero.
+2. DICT_NOT_READY: the slot is not VALID.
+3. DICT_MISMATCH: M, N or the dictionary ID differ from the slot's.
+
+A load start and a descriptor check in the same cycle are ordered load
+first, so the check sees the slot LOADING.
+
+Result buffer
+-------------
+
+The result buffer is written for every job that reached the array and
+was not killed: one header beat and one beat per support entry.
+
+======  =======  ==============================================================
+beat    bits     field
+======  =======  ==============================================================
+0       31:0     tag
+0       39:32    status
+0       43:40    stop reason
+0       55:48    support size S
+0       63:56    iteration count
+0       95:64    final residual energy, binary32
+0       103:96   rejection count
+1+k     31:0     atom index of support entry k, in selection order
+1+k     63:32    coefficient real part, binary32
+1+k     95:64    coefficient imaginary part, binary32
+======  =======  ==============================================================
+
+Unlisted bits are zero.
+
+Completion entry
+----------------
+
+=======  ======  ==========================================================
+bits     width   field
+=======  ======  ==========================================================
+31:0     32      tag
+63:32    32      sequence number
+79:72    8       status
+83:80    4       stop reason
+95       1       phase
+103:96   8       ring index
+111:104  8       support size
+119:112  8       iteration count
+127:120  8       rejection count
+=======  ======  ==========================================================
+
+Unlisted bits are zero. The sequence number is 1 for the first completion
+after reset and rises by one for every completion. The phase is 1 on the
+first lap of the ring and flips on every lap. The host clears the
+completion ring to zero before it sets CTRL.ENABLE after a reset, and
+takes an entry as new only when its sequence number is the one it
+expects, because a failed completion write leaves an older entry in
+place.
+
+Status codes and stop reasons
+-----------------------------
+
+======  ====================  ===============================================
+code    status                meaning
+======  ====================  ===============================================
+0x00    OK                    the job ran, see the stop reason
+0x01    DESC_INVALID          a descriptor field failed its check
+0x02    DICT_NOT_READY        the slot was not VALID
+0x03    DICT_MISMATCH         M, N or dictionary ID differ from the slot's
+0x04    DESC_READ_ERR         the descriptor read got SLVERR or DECERR
+0x05    PILOT_READ_ERR        the pilot read got SLVERR or DECERR
+0x06    RESULT_WRITE_ERR      a result-buffer write got SLVERR or DECERR
+0x07    ECC_UNCORRECTABLE     the job read a double-bit error
+0x08    WATCHDOG              the job's watchdog expired
+0x09    ABORTED               the job was aborted
+======  ====================  ===============================================
+
+======  ===============  ===================================================
+code    stop reason      meaning
+======  ===============  ===================================================
+0       NONE             the job did not run to a stop test
+1       K_REACHED        the support reached K
+2       ENERGY           the residual energy fell to the threshold
+3       STALLED          the energy fell by less than the stall ratio
+4       PIVOT_LIMIT      rejections passed the limit, or every atom masked
+======  ===============  ===================================================
+
+A completion carries one status, the first fault found. Later faults of
+the same job go to the error log only.
+
+Job flow and ordering
+---------------------
+
+- With CTRL.ENABLE set, the engine fetches descriptors from SQ_HEAD up to
+  SQ_TAIL. It prefetches the next descriptor and its pilots while a job
+  runs, so at most two jobs are admitted at once.
+- A job is admitted only when a completion entry is reserved for it, that
+  is while fewer than 256 completions are reserved and not yet consumed by
+  the host through CQ_HEAD.
+- Jobs start and complete in ring order. A job's result-buffer writes all
+  have their B responses before its completion entry is written, and the
+  completion entry's B response comes before CQ_TAIL moves and
+  IRQ_STATUS.COMPLETION is set.
+- A failed completion-entry write is logged with the ring index, tag and
+  status, sets IRQ_STATUS.ERROR, and CQ_TAIL still moves.
+- A dictionary load runs beside jobs. Jobs checked on a slot before its
+  load start finish on the old contents, and the load's first bank write
+  waits for them. Its end sets IRQ_STATUS.LOAD_DONE, and a failed load also
+  enters the error log.
+
+Where two requests meet:
+
+- A W1C write and a hardware set of the same IRQ_STATUS bit in one cycle
+  leave the bit set.
+- A doorbell written in the cycle the fetcher compares head and tail is
+  seen one cycle later. No entry is lost or fetched twice.
+- An abort that arrives after the named job's datapath result is final
+  (its back substitution has finished) is ignored and counted, and the job
+  completes with its own status.
+- A CQ_HEAD write frees completion space from the next cycle on.
+- Load start and descriptor check are ordered as stated above.

@@ -256,6 +256,35 @@ code    stop reason      meaning
 A completion carries one status, the first fault found. Later faults of
 the same job go to the error log only.
 
+======  ===============  ===================================================
+code    load status      meaning
+======  ===============  ===================================================
+0       IDLE             no load since reset
+1       BUSY             a load is running
+2       OK               the slot is VALID with the new dictionary
+3       CRC_ERROR        the CRC differed, the slot is FAILED
+4       READ_ERROR       a load read got SLVERR or DECERR, the slot is FAILED
+5       ABORTED          the load was aborted, the slot is EMPTY
+6       BAD_SHAPE        M or N outside the build limits or M*N above
+                         131,072, or the slot already loading; nothing
+                         changed
+======  ===============  ===================================================
+
+Watchdog and abort
+------------------
+
+A job's watchdog counts the cycles from its acceptance by the array until
+its completion entry is written, and pauses while the job waits only for
+an earlier job (for the LS unit, or for its turn to write its result or
+its completion). When the count reaches WATCHDOG_LIMIT the job is killed
+with status WATCHDOG. An ABORT write naming the ring index of an admitted
+job kills it with status ABORTED. A killed job stops its own datapath
+work, waits for its own outstanding AXI responses, and completes in ring
+order. The job after it is admitted within 2,000 cycles of the last of
+those responses. A killed job that had not reached the array frees its
+prefetch place and the pilot buffer only once its last read response has
+arrived.
+
 Job flow and ordering
 ---------------------
 

@@ -87,7 +87,7 @@ offset   name                 access  reset        fields
 0x044    IRQ_ENABLE           RW      0            same bits as IRQ_STATUS
 0x048    WATCHDOG_LIMIT       RW      0x000F4240   cycles, 0 disables the watchdog
 0x04C    ABORT                WO      --           [7:0] ring index of the job to abort
-0x050    PIVOT_THRESHOLD      RW      0x39800000   binary32, positive normal
+0x050    PIVOT_THRESHOLD      RW      0x3A800000   binary32, positive normal
 0x054    REJECT_LIMIT         RW      4            [7:0] pivot rejections allowed per job
 0x058    STALL_RATIO          RW      0            binary32 rho, 0 to 1
 0x05C    CQ_SEQUENCE          RO      1            sequence number of the next completion

@@ -160,7 +160,7 @@ Q column and residual update
 The scale goes to the lanes as an 18-bit mantissa. With rs = ``1.G *
 2^Er``, ``rsm = rhu(1.G * 2^23, 7)``. If rsm equals 2^17 it becomes 2^16
 and Er rises by one. The shift is ``t = 17 - Er``, which lies between 1
-and 18 for every accepted s.
+and 22 for every accepted s (1 to 18 for unit-norm columns).
 
 1. ``q(n, m) = sat(rhu(xi(m) * rsm, t), 16)`` per component, written to
    the Q store.
@@ -209,6 +209,7 @@ Counts
   searches whose atom was rejected or dropped and a search that found
   every atom masked.
 - The rejection count is the number of pivot rejections.
+- Both counts saturate at 255.
 - Support entries are listed in selection order.
 
 Reference bounds
@@ -221,5 +222,6 @@ accuracy is measured rather than bounded, by the targets in the README.
 
 Columns of Q stay orthonormal to within ``|q(i)^H q(j) - delta(i,j)| <=
 2^-9`` (q read as Q1.15 fractions) while the pivot threshold is at least
-2^-12, its reset value. The testbench reads Q back after every job and
+2^-10, its reset value. At 2^-12 near-parallel columns reach about 2^-8.4
+(``make study``). The testbench reads Q back after every job and
 checks that bound.

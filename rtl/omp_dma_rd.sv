@@ -8,48 +8,48 @@ module omp_dma_rd
     input logic rst_ni,
 
     // AXI read channels
-    output logic                      ar_valid_o,
-    input  logic                      ar_ready_i,
-    output logic [Cfg.axi_id_w-1:0]   ar_id_o,
-    output addr_t                     ar_addr_o,
-    output logic [7:0]                ar_len_o,
-    input  logic                      r_valid_i,
-    output logic                      r_ready_o,
-    input  logic [Cfg.axi_id_w-1:0]   r_id_i,
-    input  logic [Cfg.axi_data_w-1:0] r_data_i,
-    input  logic [1:0]                r_resp_i,
-    input  logic                      r_last_i,
+    output logic                       ar_valid_o,
+    input  logic                       ar_ready_i,
+    output logic  [  Cfg.axi_id_w-1:0] ar_id_o,
+    output addr_t                      ar_addr_o,
+    output logic  [               7:0] ar_len_o,
+    input  logic                       r_valid_i,
+    output logic                       r_ready_o,
+    input  logic  [  Cfg.axi_id_w-1:0] r_id_i,
+    input  logic  [Cfg.axi_data_w-1:0] r_data_i,
+    input  logic  [               1:0] r_resp_i,
+    input  logic                       r_last_i,
 
     // descriptor client
-    input  logic                      desc_req_valid_i,
-    output logic                      desc_req_ready_o,
-    input  omp_dma_req_t              desc_req_i,
-    output logic                      desc_beat_valid_o,
-    output logic [Cfg.axi_data_w-1:0] desc_beat_data_o,
-    output logic                      desc_beat_last_o,
-    output logic                      desc_done_valid_o,
-    output logic [1:0]                desc_done_resp_o,
+    input  logic                              desc_req_valid_i,
+    output logic                              desc_req_ready_o,
+    input  omp_dma_req_t                      desc_req_i,
+    output logic                              desc_beat_valid_o,
+    output logic         [Cfg.axi_data_w-1:0] desc_beat_data_o,
+    output logic                              desc_beat_last_o,
+    output logic                              desc_done_valid_o,
+    output logic         [               1:0] desc_done_resp_o,
 
     // pilot client
-    input  logic                      pilot_req_valid_i,
-    output logic                      pilot_req_ready_o,
-    input  omp_dma_req_t              pilot_req_i,
-    output logic                      pilot_beat_valid_o,
-    output logic [Cfg.axi_data_w-1:0] pilot_beat_data_o,
-    output logic                      pilot_beat_last_o,
-    output logic                      pilot_done_valid_o,
-    output logic [1:0]                pilot_done_resp_o,
+    input  logic                              pilot_req_valid_i,
+    output logic                              pilot_req_ready_o,
+    input  omp_dma_req_t                      pilot_req_i,
+    output logic                              pilot_beat_valid_o,
+    output logic         [Cfg.axi_data_w-1:0] pilot_beat_data_o,
+    output logic                              pilot_beat_last_o,
+    output logic                              pilot_done_valid_o,
+    output logic         [               1:0] pilot_done_resp_o,
 
     // dictionary load client
-    input  logic                      load_req_valid_i,
-    output logic                      load_req_ready_o,
-    input  omp_dma_req_t              load_req_i,
-    output logic                      load_beat_valid_o,
-    input  logic                      load_beat_ready_i,
-    output logic [Cfg.axi_data_w-1:0] load_beat_data_o,
-    output logic                      load_beat_last_o,
-    output logic                      load_done_valid_o,
-    output logic [1:0]                load_done_resp_o
+    input  logic                              load_req_valid_i,
+    output logic                              load_req_ready_o,
+    input  omp_dma_req_t                      load_req_i,
+    output logic                              load_beat_valid_o,
+    input  logic                              load_beat_ready_i,
+    output logic         [Cfg.axi_data_w-1:0] load_beat_data_o,
+    output logic                              load_beat_last_o,
+    output logic                              load_done_valid_o,
+    output logic         [               1:0] load_done_resp_o
 );
 
   localparam int unsigned NumClients = 3;
@@ -81,17 +81,18 @@ module omp_dma_rd
   localparam id_t IdLoad = id_t'(AxiIdLoad);
 
   // CLIENT REQUESTS
-  logic         [NumClients-1:0]           client_valid;
-  omp_dma_req_t [NumClients-1:0]           client_req;
-  logic         [NumClients-1:0]           active_q;  // request accepted, done not yet given
-  logic         [NumClients-1:0]           split_valid;
-  logic         [NumClients-1:0]           split_ready;
-  logic         [NumClients-1:0]           accept;
-  logic         [NumClients-1:0]           burst_valid;
-  logic         [NumClients-1:0]           burst_ready;
-  addr_t        [NumClients-1:0]           burst_addr;
-  len_t         [NumClients-1:0]           burst_len;
-  logic         [NumClients-1:0]           split_idle;
+  logic                          run_q;  // out of reset, ports may take transfers
+  logic         [NumClients-1:0] client_valid;
+  omp_dma_req_t [NumClients-1:0] client_req;
+  logic         [NumClients-1:0] active_q;  // request accepted, done not yet given
+  logic         [NumClients-1:0] split_valid;
+  logic         [NumClients-1:0] split_ready;
+  logic         [NumClients-1:0] accept;
+  logic         [NumClients-1:0] burst_valid;
+  logic         [NumClients-1:0] burst_ready;
+  addr_t        [NumClients-1:0] burst_addr;
+  len_t         [NumClients-1:0] burst_len;
+  logic         [NumClients-1:0] split_idle;
 
   assign client_valid[ClientDesc]  = desc_req_valid_i;
   assign client_valid[ClientPilot] = pilot_req_valid_i;
@@ -100,12 +101,12 @@ module omp_dma_rd
   assign client_req[ClientPilot]   = pilot_req_i;
   assign client_req[ClientLoad]    = load_req_i;
 
-  assign desc_req_ready_o          = split_ready[ClientDesc] && !active_q[ClientDesc];
-  assign pilot_req_ready_o         = split_ready[ClientPilot] && !active_q[ClientPilot];
-  assign load_req_ready_o          = split_ready[ClientLoad] && !active_q[ClientLoad];
+  assign desc_req_ready_o          = run_q && split_ready[ClientDesc] && !active_q[ClientDesc];
+  assign pilot_req_ready_o         = run_q && split_ready[ClientPilot] && !active_q[ClientPilot];
+  assign load_req_ready_o          = run_q && split_ready[ClientLoad] && !active_q[ClientLoad];
 
   for (genvar c = 0; c < NumClients; c++) begin : g_split
-    assign split_valid[c] = client_valid[c] && !active_q[c];
+    assign split_valid[c] = run_q && client_valid[c] && !active_q[c];
     assign accept[c]      = split_valid[c] && split_ready[c];
 
     omp_dma_split #(
@@ -227,24 +228,23 @@ module omp_dma_rd
 
   // R INPUT STAGE
   // RREADY is high from the cycle after reset on, because every read has room reserved.
-  logic       r_ready_q;
-  logic       r_valid_q;
-  id_t        r_id_q;
-  data_t      r_data_q;
-  logic [1:0] r_resp_q;
-  logic       r_last_q;
+  logic        r_valid_q;
+  id_t         r_id_q;
+  data_t       r_data_q;
+  logic  [1:0] r_resp_q;
+  logic        r_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_ready_q <= 1'b0;
+      run_q     <= 1'b0;
       r_valid_q <= 1'b0;
       r_id_q    <= '0;
       r_resp_q  <= RespOkay;
       r_last_q  <= 1'b0;
     end else begin
-      r_ready_q <= 1'b1;
-      r_valid_q <= r_valid_i && r_ready_q;
-      if (r_valid_i && r_ready_q) begin
+      run_q     <= 1'b1;
+      r_valid_q <= r_valid_i && run_q;
+      if (r_valid_i && run_q) begin
         r_id_q   <= r_id_i;
         r_resp_q <= r_resp_i;
         r_last_q <= r_last_i;
@@ -253,12 +253,12 @@ module omp_dma_rd
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_i && r_ready_q) begin
+    if (r_valid_i && run_q) begin
       r_data_q <= r_data_i;
     end
   end
 
-  assign r_ready_o = r_ready_q;
+  assign r_ready_o = run_q;
 
   logic [NumClients-1:0] hit;
 
@@ -269,10 +269,10 @@ module omp_dma_rd
   assign load_read_done   = hit[ClientLoad] && r_last_q;
 
   // LOAD BUFFER
-  load_entry_t                           load_in;
-  load_entry_t                           load_head;
-  logic                                  load_buf_ready;
-  logic                                  load_buf_valid;
+  load_entry_t                              load_in;
+  load_entry_t                              load_head;
+  logic                                     load_buf_ready;
+  logic                                     load_buf_valid;
   logic        [$clog2(LoadBufBeats+1)-1:0] load_buf_count;
 
   assign load_in.data = r_data_q;
@@ -300,11 +300,11 @@ module omp_dma_rd
   assign load_pop = load_buf_valid && (!load_out_valid_q || load_beat_ready_i);
 
   // BEAT COUNTS AND ERRORS
-  logic [NumClients-1:0]      beat;
-  logic [NumClients-1:0][1:0] beat_resp;
-  logic [NumClients-1:0]      beat_last;
-  count_t [NumClients-1:0]    remaining_q;
-  logic [NumClients-1:0][1:0] err_q;  // first error response of the request
+  logic   [NumClients-1:0]      beat;
+  logic   [NumClients-1:0][1:0] beat_resp;
+  logic   [NumClients-1:0]      beat_last;
+  count_t [NumClients-1:0]      remaining_q;
+  logic   [NumClients-1:0][1:0] err_q;  // first error response of the request
 
   assign beat[ClientDesc]       = hit[ClientDesc];
   assign beat[ClientPilot]      = hit[ClientPilot];
@@ -333,11 +333,11 @@ module omp_dma_rd
   end
 
   // CLIENT OUTPUTS
-  logic [NumClients-1:0] done_q;
-  logic                  desc_beat_q;
-  logic                  pilot_beat_q;
-  logic                  job_last_q;
-  data_t                 job_data_q;
+  logic  [NumClients-1:0] done_q;
+  logic                   desc_beat_q;
+  logic                   pilot_beat_q;
+  logic                   job_last_q;
+  data_t                  job_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,7 +423,7 @@ module omp_dma_rd
 
   a_load_reads_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_reads_q <= load_reads_t'(MaxLoadBursts) && load_reads_q <= reads_q);
+      load_reads_q <= load_reads_t'(MaxLoadBursts) && reads_t'(load_reads_q) <= reads_q);
 
   a_load_buffer_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit[ClientLoad] |-> load_buf_ready);
@@ -444,21 +444,29 @@ module omp_dma_rd
       load_pop |-> active_q[ClientLoad] && remaining_q[ClientLoad] != '0);
 
   a_request_at_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (accept & ~split_idle) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept & ~split_idle) == '0);
 
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_id_o) && $stable(ar_addr_o)
-      && $stable(ar_len_o));
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_id_o
+  ) && $stable(
+      ar_addr_o
+  ) && $stable(
+      ar_len_o
+  ));
 
   a_load_beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_beat_valid_o && !load_beat_ready_i |=> load_beat_valid_o
-      && $stable(load_beat_data_o) && $stable(load_beat_last_o));
+      && $stable(
+      load_beat_data_o
+  ) && $stable(
+      load_beat_last_o
+  ));
 
   a_rready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> r_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> r_ready_o);
 `endif
 
 endmodule

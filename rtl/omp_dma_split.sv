@@ -4,16 +4,16 @@ module omp_dma_split
 #(
     parameter int unsigned MaxBeats = 64
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         req_valid_i,
-    output logic         req_ready_o,
-    input  omp_dma_req_t req_i,
-    output logic         burst_valid_o,
-    input  logic         burst_ready_i,
-    output addr_t        burst_addr_o,
-    output logic [7:0]   burst_len_o,    // AXI length, beats minus one
-    output logic         idle_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               req_valid_i,
+    output logic               req_ready_o,
+    input  omp_dma_req_t       req_i,
+    output logic               burst_valid_o,
+    input  logic               burst_ready_i,
+    output addr_t              burst_addr_o,
+    output logic         [7:0] burst_len_o,    // AXI length, beats minus one
+    output logic               idle_o
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -34,23 +34,25 @@ module omp_dma_split
   localparam to_page_t MaxBurst = to_page_t'(MaxBeats);
 
   // REQUEST STATE
-  logic     busy_q;
-  page_t    page_q;
-  offset_t  offset_q;
-  to_page_t to_page_q;  // beats left before the next page boundary
-  count_t   remaining_q;
+  logic                busy_q;
+  page_t               page_q;
+  offset_t             offset_q;
+  to_page_t            to_page_q;  // beats left before the next page boundary
+  count_t              remaining_q;
 
   // BURST OUTPUT
-  logic     valid_q;
-  addr_t    addr_q;
-  logic [LenW-1:0] len_q;
+  logic                valid_q;
+  addr_t               addr_q;
+  logic     [LenW-1:0] len_q;
 
-  logic     accept;
-  logic     step;
-  to_page_t cap;
-  to_page_t beats;
-  to_page_t to_page_left;
-  count_t   remaining_left;
+  logic                accept;
+  logic                step;
+  logic                page_over_max;
+  logic                rest_over_max;
+  logic                rest_over_page;
+  to_page_t            beats;
+  to_page_t            to_page_left;
+  count_t              remaining_left;
 
   assign req_ready_o   = !busy_q;
   assign accept        = req_valid_i && req_ready_o;
@@ -62,10 +64,17 @@ module omp_dma_split
   assign idle_o        = !busy_q && !valid_q;
 
   // NEXT BURST SIZE
+  // The three compares run side by side, so one compare and one subtract sit in series.
   always_comb begin
-    cap = (to_page_q > MaxBurst) ? MaxBurst : to_page_q;
-    beats = (remaining_q > count_t'(cap)) ? cap : to_page_t'(remaining_q);
-    to_page_left = to_page_q - beats;
+    page_over_max  = to_page_q > MaxBurst;
+    rest_over_max  = remaining_q > count_t'(MaxBurst);
+    rest_over_page = remaining_q > count_t'(to_page_q);
+    if (page_over_max) begin
+      beats = rest_over_max ? MaxBurst : to_page_t'(remaining_q);
+    end else begin
+      beats = rest_over_page ? to_page_q : to_page_t'(remaining_q);
+    end
+    to_page_left   = to_page_q - beats;
     remaining_left = remaining_q - count_t'(beats);
   end
 
@@ -119,8 +128,11 @@ module omp_dma_split
 
   a_burst_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable(burst_addr_o)
-      && $stable(burst_len_o));
+      burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable(
+      burst_addr_o
+  ) && $stable(
+      burst_len_o
+  ));
 
   a_burst_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -129,7 +141,7 @@ module omp_dma_split
 
   a_burst_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_o |-> burst_len_o < MaxBurst);
+      burst_valid_o |-> ToPageW'(burst_len_o) < MaxBurst);
 
   a_busy_has_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,30 +8,30 @@ module omp_dma_wr
     input logic rst_ni,
 
     // AXI write channels
-    output logic                        aw_valid_o,
-    input  logic                        aw_ready_i,
-    output addr_t                       aw_addr_o,
-    output logic [7:0]                  aw_len_o,
-    output logic                        w_valid_o,
-    input  logic                        w_ready_i,
-    output logic [Cfg.axi_data_w-1:0]   w_data_o,
-    output logic [Cfg.axi_data_w/8-1:0] w_strb_o,
-    output logic                        w_last_o,
-    input  logic                        b_valid_i,
-    output logic                        b_ready_o,
-    input  logic [1:0]                  b_resp_i,
+    output logic                         aw_valid_o,
+    input  logic                         aw_ready_i,
+    output addr_t                        aw_addr_o,
+    output logic  [                 7:0] aw_len_o,
+    output logic                         w_valid_o,
+    input  logic                         w_ready_i,
+    output logic  [  Cfg.axi_data_w-1:0] w_data_o,
+    output logic  [Cfg.axi_data_w/8-1:0] w_strb_o,
+    output logic                         w_last_o,
+    input  logic                         b_valid_i,
+    output logic                         b_ready_o,
+    input  logic  [                 1:0] b_resp_i,
 
     // write client
-    input  logic                        wr_req_valid_i,
-    output logic                        wr_req_ready_o,
-    input  omp_dma_req_t                wr_req_i,
-    input  logic                        wr_data_valid_i,
-    output logic                        wr_data_ready_o,
-    input  logic [Cfg.axi_data_w-1:0]   wr_data_i,
-    input  logic [Cfg.axi_data_w/8-1:0] wr_strb_i,
-    input  logic                        wr_last_i,
-    output logic                        wr_done_valid_o,
-    output logic [1:0]                  wr_done_resp_o
+    input  logic                                wr_req_valid_i,
+    output logic                                wr_req_ready_o,
+    input  omp_dma_req_t                        wr_req_i,
+    input  logic                                wr_data_valid_i,
+    output logic                                wr_data_ready_o,
+    input  logic         [  Cfg.axi_data_w-1:0] wr_data_i,
+    input  logic         [Cfg.axi_data_w/8-1:0] wr_strb_i,
+    input  logic                                wr_last_i,
+    output logic                                wr_done_valid_o,
+    output logic         [                 1:0] wr_done_resp_o
 );
 
   localparam int unsigned MaxBurstBeats = 64;
@@ -49,6 +49,7 @@ module omp_dma_wr
   } beat_t;
 
   // REQUEST
+  logic  run_q;  // out of reset, ports may take transfers
   logic  active_q;
   logic  split_valid;
   logic  split_ready;
@@ -59,8 +60,8 @@ module omp_dma_wr
   len_t  burst_len;
   logic  split_idle;
 
-  assign split_valid    = wr_req_valid_i && !active_q;
-  assign wr_req_ready_o = split_ready && !active_q;
+  assign split_valid    = run_q && wr_req_valid_i && !active_q;
+  assign wr_req_ready_o = run_q && split_ready && !active_q;
   assign accept         = split_valid && split_ready;
 
   omp_dma_split #(
@@ -83,19 +84,18 @@ module omp_dma_wr
   addr_t   aw_addr_q;
   len_t    aw_len_q;
   writes_t writes_q;  // bursts issued whose B has not arrived
-  logic    b_ready_q;
   logic    b_take;
 
   assign burst_ready = (!aw_valid_q || aw_ready_i) && writes_q != writes_t'(MaxWrites);
-  assign b_take      = b_valid_i && b_ready_q;
+  assign b_take      = b_valid_i && run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-      aw_addr_q  <= '0;
-      aw_len_q   <= '0;
-      writes_q   <= '0;
-      b_ready_q  <= 1'b0;
+      aw_addr_q <= '0;
+      aw_len_q <= '0;
+      writes_q <= '0;
+      run_q <= 1'b0;
     end else begin
       if (burst_valid && burst_ready) begin
         aw_valid_q <= 1'b1;
@@ -111,14 +111,14 @@ module omp_dma_wr
         writes_q <= writes_q - 1'b1;
       end
 
-      b_ready_q <= 1'b1;
+      run_q <= 1'b1;
     end
   end
 
   assign aw_valid_o = aw_valid_q;
   assign aw_addr_o  = aw_addr_q;
   assign aw_len_o   = aw_len_q;
-  assign b_ready_o  = b_ready_q;
+  assign b_ready_o  = run_q;
 
   // BURSTS OPEN FOR W
   // A burst length enters this queue on its AW handshake, so W never leads its AW.
@@ -149,12 +149,12 @@ module omp_dma_wr
   // W DATA
   beat_t beat_in;
   beat_t beat_head;
-  logic  skid_ready;
-  logic  skid_valid;
-  logic  w_load;
-  logic  w_valid_q;
+  logic skid_ready;
+  logic skid_valid;
+  logic w_load;
+  logic w_valid_q;
   beat_t w_q;
-  len_t  w_beat_q;  // beat index inside the open burst
+  len_t w_beat_q;  // beat index inside the open burst
   logic [$clog2(SkidBeats+1)-1:0] skid_count;
 
   assign beat_in.data    = wr_data_i;
@@ -187,11 +187,11 @@ module omp_dma_wr
       w_beat_q  <= '0;
     end else begin
       if (w_load) begin
-        w_valid_q   <= 1'b1;
-        w_q.data    <= beat_head.data;
-        w_q.strb    <= beat_head.strb;
-        w_q.last    <= open_pop;
-        w_beat_q    <= open_pop ? '0 : w_beat_q + 1'b1;
+        w_valid_q <= 1'b1;
+        w_q.data  <= beat_head.data;
+        w_q.strb  <= beat_head.strb;
+        w_q.last  <= open_pop;
+        w_beat_q  <= open_pop ? '0 : w_beat_q + 1'b1;
       end else if (w_ready_i) begin
         w_valid_q <= 1'b0;
       end
@@ -272,19 +272,24 @@ module omp_dma_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_load |-> open_valid);
 
   a_request_last_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_load && beat_head.last |-> open_pop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_load && beat_head.last |-> open_pop);
 
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_addr_o) && $stable(aw_len_o));
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_addr_o
+  ) && $stable(
+      aw_len_o
+  ));
 
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_q));
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_q
+  ));
 
   a_bready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> b_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> b_ready_o);
 `endif
 
 endmodule

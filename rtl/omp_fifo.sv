@@ -22,7 +22,7 @@ module omp_fifo #(
   localparam ptr_t LastPtr = ptr_t'(Depth - 1);
   localparam count_t Full = count_t'(Depth);
 
-  T       mem_q   [Depth];
+  T       mem_q    [Depth];
   ptr_t   wr_ptr_q;
   ptr_t   rd_ptr_q;
   count_t count_q;
@@ -81,11 +81,15 @@ module omp_fifo #(
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
 
   a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i));
+      in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_data_i
+  ));
 `endif
 
 endmodule

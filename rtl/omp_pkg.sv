@@ -278,7 +278,7 @@ package omp_pkg;
     logic [3:0]  stop;        // bits 83:80
     logic [7:0]  status;      // bits 79:72
     logic [7:0]  zero;        // bits 71:64
-    logic [31:0] sequence;    // bits 63:32
+    logic [31:0] seq_num;     // bits 63:32
     logic [31:0] tag;         // bits 31:0
   } omp_completion_t;
 
@@ -415,13 +415,86 @@ package omp_pkg;
 
   // SEQUENCER TO ORTHOGONALIZER
   // Private to the sequencer and the orthogonalizer; both sides change together.
+  localparam int unsigned PilotsPerRow = 4;  // pilot buffer row, one DMA beat
+  localparam int unsigned PilotRowW = 6;  // MaxM / PilotsPerRow rows
+  localparam int unsigned ErW = 8;  // residual exponent, -60 .. -12
+  localparam int unsigned KShiftW = 6;  // renormalization shift, -3 .. 17
+
+  // lane operand a
+  typedef enum logic [2:0] {
+    OrthANone = 3'd0,
+    OrthADict = 3'd1,  // dictionary read data
+    OrthAQ    = 3'd2,  // Q store read data
+    OrthAQNew = 3'd3,  // Q column just scaled, bypassing the store
+    OrthARm   = 3'd4,  // residual fold
+    OrthAXi   = 3'd5   // working column fold
+  } omp_orth_a_e;
+
+  // lane operand b
+  typedef enum logic [2:0] {
+    OrthBNone   = 3'd0,
+    OrthBRbRow  = 3'd1,  // broadcast residual row
+    OrthBRbFold = 3'd2,  // broadcast residual, one element a lane
+    OrthBRm     = 3'd3,
+    OrthBXi     = 3'd4,
+    OrthBCoef   = 3'd5,  // last MGS or projection coefficient
+    OrthBC2     = 3'd6,  // reorthogonalization coefficient of column coef_idx
+    OrthBScale  = 3'd7   // reciprocal norm mantissa
+  } omp_orth_b_e;
+
+  // write-back of a lane result into the register files
+  typedef enum logic [2:0] {
+    OrthWbNone  = 3'd0,
+    OrthWbXiCol = 3'd1,  // xi = 2 * dictionary column, in the operand cycle
+    OrthWbXiMul = 3'd2,  // xi -= rhu(prod, 15)
+    OrthWbXiAcc = 3'd3,  // xi -= rhu(acc, 15), last MAC of a fold
+    OrthWbRmMul = 3'd4,  // rm -= rhu(prod, 15)
+    OrthWbScale = 3'd5   // q = sat(rhu(prod, t), 16) into the Q store
+  } omp_orth_wb_e;
+
+  // tree sum tags, kind in bits 15:12 and column in bits 6:0
+  typedef enum logic [3:0] {
+    SumTagNone   = 4'd0,
+    SumTagC1     = 4'd1,  // MGS coefficient
+    SumTagC2     = 4'd2,  // reorthogonalization coefficient
+    SumTagNorm   = 4'd3,  // xi^H xi
+    SumTagZ      = 4'd4,  // projection on the residual
+    SumTagEnergy = 4'd5,  // r^H r after an update
+    SumTagE0     = 4'd6   // r^H r at job start
+  } omp_sum_tag_e;
+
   typedef struct packed {
-    logic       valid;
-    logic [7:0] kind;
+    // three cycles ahead of the lane op
+    logic                  q_rd;
+    logic [KW-1:0]         q_col;
+    logic [FoldW-1:0]      q_fold;
+    logic                  pilot_rd;
+    logic                  pilot_first;  // clears the residual and restarts the exponent
+    logic [PilotRowW-1:0]  pilot_row;
+    // two cycles ahead
+    logic                  row_sel;
+    logic [RowW-1:0]       row;
+    // one cycle ahead
+    omp_orth_a_e           a_sel;
+    omp_orth_b_e           b_sel;
+    logic [FoldW-1:0]      fold;
+    logic [KW-1:0]         coef_idx;
+    omp_orth_wb_e          wb;
+    logic [KW-1:0]         wb_col;
+    // job constants
+    logic [MW-1:0]         m;
+    logic [31:0]           threshold;
   } omp_orth_cmd_t;
 
   typedef struct packed {
-    logic busy;
+    logic                     verdict_valid;  // stop tests of one energy
+    logic                     rise;           // E(n) > E(n-1)
+    logic                     below;          // E(n) <= threshold
+    logic                     stall;          // E(n) >= (1 - rho) E(n-1)
+    logic [31:0]              energy;         // energy of the last atom kept
+    logic signed [ErW-1:0]    er;             // residual exponent
+    logic [ShiftW-1:0]        shift;          // search shift
+    logic                     ecc_fatal;      // double-bit error in the Q store or pilots
   } omp_orth_stat_t;
 
 endpackage

@@ -1,0 +1,180 @@
+// Background scrubber: reads one row of all banks per step and writes back corrected words.
+module omp_dict_scrub
+  import omp_pkg::*;
+#(
+    parameter omp_cfg_t Cfg = DefaultCfg,
+    localparam int unsigned Lanes = Cfg.lanes,
+    localparam int unsigned LaneW = $clog2(Lanes),
+    localparam int unsigned SlotAddrW = $clog2(Cfg.slot_words),
+    localparam int unsigned CodeW = 39
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [31:0] interval_i,   // cycles between steps, zero stops the walk
+    input logic [ 1:0] slot_valid_i,
+
+    // bank access, lowest priority
+    output logic                 req_valid_o,
+    input  logic                 req_grant_i,
+    output logic                 req_write_o,
+    output logic                 req_slot_o,
+    output logic [SlotAddrW-1:0] req_addr_o,
+    output logic [    LaneW-1:0] req_bank_o,   // write-back bank, held until the write
+    output logic [    CodeW-1:0] req_word_o,   // write-back codeword, held until the write
+
+    // decoded row of the scrub read
+    input logic                   rsp_valid_i,
+    input logic [Lanes-1:0]       rsp_corrected_i,
+    input logic [Lanes-1:0][31:0] rsp_data_i
+);
+
+  typedef logic [SlotAddrW-1:0] slot_addr_t;
+  typedef logic [LaneW-1:0] lane_t;
+
+  typedef enum logic [1:0] {
+    ScIdle  = 2'd0,  // interval timer
+    ScRead  = 2'd1,
+    ScWait  = 2'd2,
+    ScWrite = 2'd3
+  } sc_state_e;
+
+  sc_state_e         state_q;
+  logic       [31:0] timer_q;
+  logic              slot_q;
+  slot_addr_t        addr_q;
+  lane_t             floor_q;  // lowest bank still to be checked in this row
+  logic              stale_q;  // slot left VALID since the read
+  lane_t             bank_q;
+  logic       [31:0] data_q;
+  logic              due;
+
+  assign due = interval_i != '0 && timer_q >= interval_i;
+
+  // LOWEST CORRECTED BANK
+  logic  [Lanes-1:0] candidates;
+  logic              found;
+  lane_t             found_bank;
+
+  always_comb begin
+    for (int b = 0; b < int'(Lanes); b++) begin
+      candidates[b] = rsp_corrected_i[b] && lane_t'(b) >= floor_q;
+    end
+    found = |candidates;
+    found_bank = '0;
+    for (int b = int'(Lanes) - 1; b >= 0; b--) begin
+      if (candidates[b]) begin
+        found_bank = lane_t'(b);
+      end
+    end
+  end
+
+  // WALK
+  logic advance;
+  logic row_last;
+
+  assign row_last = addr_q == slot_addr_t'(Cfg.slot_words - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ScIdle;
+      timer_q <= '0;
+      slot_q  <= 1'b0;
+      addr_q  <= '0;
+      floor_q <= '0;
+      stale_q <= 1'b0;
+      bank_q  <= '0;
+      data_q  <= '0;
+    end else begin
+      if (!slot_valid_i[slot_q]) begin
+        stale_q <= 1'b1;
+      end
+
+      case (state_q)
+        ScIdle: begin
+          if (!due) begin
+            timer_q <= timer_q + 1'b1;
+          end else if (slot_valid_i[slot_q]) begin
+            state_q <= ScRead;
+          end else if (slot_valid_i[!slot_q]) begin
+            slot_q  <= !slot_q;
+            addr_q  <= '0;
+            floor_q <= '0;
+            state_q <= ScRead;
+          end
+        end
+        ScRead: begin
+          if (!slot_valid_i[slot_q]) begin
+            state_q <= ScIdle;
+          end else if (req_grant_i) begin
+            stale_q <= 1'b0;
+            state_q <= ScWait;
+          end
+        end
+        ScWait: begin
+          if (rsp_valid_i) begin
+            if (found) begin
+              bank_q  <= found_bank;
+              data_q  <= rsp_data_i[found_bank];
+              state_q <= ScWrite;
+            end else begin
+              state_q <= ScIdle;
+              timer_q <= '0;
+            end
+          end
+        end
+        ScWrite: begin
+          if (stale_q || !slot_valid_i[slot_q]) begin
+            state_q <= ScIdle;
+            timer_q <= '0;
+          end else if (req_grant_i) begin
+            state_q <= ScIdle;
+            timer_q <= '0;
+          end
+        end
+        default: state_q <= ScIdle;
+      endcase
+
+      // A row is left once no corrected bank remains at or above the floor.
+      if (advance) begin
+        floor_q <= '0;
+        addr_q  <= addr_q + 1'b1;
+        if (row_last) begin
+          slot_q <= !slot_q;
+        end
+      end else if (state_q == ScWrite && req_grant_i) begin
+        floor_q <= bank_q + 1'b1;
+      end
+    end
+  end
+
+  assign advance = (state_q == ScWait && rsp_valid_i && !found)
+      || (state_q == ScWrite && (stale_q || !slot_valid_i[slot_q]))
+      || (state_q == ScWrite && req_grant_i && bank_q == lane_t'(Lanes - 1));
+
+  // REQUEST
+  assign req_valid_o = (state_q == ScRead && slot_valid_i[slot_q])
+      || (state_q == ScWrite && !stale_q && slot_valid_i[slot_q]);
+  assign req_write_o = state_q == ScWrite;
+  assign req_slot_o = slot_q;
+  assign req_addr_o = addr_q;
+  assign req_bank_o = bank_q;
+
+  omp_secded_enc u_enc (
+      .data_i(data_q),
+      .code_o(req_word_o)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_grant_needs_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_grant_i |-> req_valid_o);
+
+  a_response_only_when_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> state_q == ScWait);
+
+  a_write_to_valid_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && req_write_o |-> slot_valid_i[req_slot_o]);
+`endif
+
+endmodule

@@ -1,0 +1,77 @@
+// Types private to the job manager and its parts.
+package omp_jm_pkg;
+
+  import omp_pkg::*;
+
+  // RING POINTERS
+  localparam int unsigned RingPtrW = RingIdxW + 1;  // bit 8 tells the laps apart
+  localparam int unsigned RingSpan = RingEntries;
+
+  typedef logic [RingPtrW-1:0] ring_ptr_t;
+
+  // Consumed jobs that have not completed yet; completions are reordered through a table of
+  // this many entries indexed by the low ring-index bits.
+  localparam int unsigned ReorderDepth = 8;
+  localparam int unsigned ReorderW = $clog2(ReorderDepth);
+
+  typedef logic [ReorderW-1:0] reorder_idx_t;
+
+  // KILL REASONS
+  typedef enum logic [1:0] {
+    KillNone     = 2'd0,
+    KillAbort    = 2'd1,
+    KillWatchdog = 2'd2
+  } omp_kill_e;
+
+  function automatic omp_status_e kill_status(omp_kill_e reason);
+    return (reason == KillWatchdog) ? StatusWatchdog : StatusAborted;
+  endfunction
+
+  // ERROR LOG ENTRY
+  typedef struct packed {
+    logic [31:0] detail;    // ERRLOG_ENTRY2
+    logic [31:0] info;      // ERRLOG_ENTRY1: job tag or dictionary ID
+    logic        source;    // 0 job, 1 dictionary
+    ring_idx_t   ring_idx;
+    logic [7:0]  code;
+  } omp_log_entry_t;
+
+  localparam logic LogSourceJob = 1'b0;
+  localparam logic LogSourceDict = 1'b1;
+
+  // JOB RECORD, fetch side to completer, for a job that reached the sequencer
+  typedef struct packed {
+    ring_idx_t         ring_idx;
+    logic [31:0]       tag;
+    addr_t             result_addr;
+    logic              killed;
+    logic              rset;
+    omp_status_e       status;
+    omp_stop_e         stop;
+    logic [KW-1:0]     support;
+    logic [CountW-1:0] iterations;
+    logic [CountW-1:0] rejects;
+    logic [31:0]       watchdog;     // cycles charged so far
+    logic [1:0]        slot_use;     // slot the job was checked on, one-hot
+  } omp_jm_rec_t;
+
+  // RETIRED JOB, one that never reached the sequencer
+  typedef struct packed {
+    logic [31:0] tag;
+    omp_status_e status;
+    logic [1:0]  slot_use;
+  } omp_jm_dead_t;
+
+  // COUNTER INCREMENTS
+  typedef struct packed {
+    logic              completion;      // CQ_TAIL moved
+    logic              job_error;       // that completion was not OK
+    logic              completion_err;  // its entry write failed
+    logic [1:0]        axi_errors;
+    logic [1:0]        watchdogs;
+    logic              abort_kill;
+    logic              abort_ignored;
+    logic [CountW-1:0] rejects;
+  } omp_jm_events_t;
+
+endpackage

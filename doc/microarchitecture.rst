@@ -59,9 +59,13 @@ Job handshake
 -------------
 
 - The job manager offers admitted jobs in ring order on ``job_valid`` /
-  ``job_ready``. The sequencer raises ``job_ready`` when the array is
-  free for a new job, and the watchdog of the accepted job starts in the
-  transfer cycle.
+  ``job_ready``. The sequencer raises ``job_ready`` as a level when the
+  array is free for a new job, and the watchdog of the accepted job starts
+  in the transfer cycle. This handshake is the one exception to the rule
+  above: the job manager raises ``job_valid`` only while ``job_ready`` is
+  high, because a prefetched job that is aborted must be able to leave
+  without reaching the sequencer. Once raised, ``job_valid`` holds until
+  the transfer.
 - ``pilot_ready`` is high while the pilot buffer holds the complete
   pilots of the oldest accepted job that has not yet consumed them. The
   sequencer moves them into the residual and pulses ``pilot_free`` when
@@ -75,9 +79,12 @@ Job handshake
   job, in acceptance order, after the LS unit has filled the job's result
   set. A job stopped before any atom still passes through a back
   substitution with support zero, so the final energy reaches its set.
-- ``kill_valid`` with a ring index stops that job only. The sequencer and
-  the LS unit acknowledge on ``kill_ack`` once the named job's datapath
-  work has stopped.
+- ``kill_valid`` is a one-cycle pulse with a ring index and stops that job
+  only. One kill is outstanding at a time. It ends with ``kill_ack`` once
+  the named job's datapath work has stopped, or with that job's done,
+  whichever comes first. A kill that names a job in back substitution
+  stops the LS unit's solve, which still pulses ``bs_done_valid`` for the
+  job once its pipelines are empty.
 
 Dictionary reads
 ----------------

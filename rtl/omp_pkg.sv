@@ -413,6 +413,15 @@ package omp_pkg;
     logic [31:0]     dict_id;
   } omp_slot_info_t;
 
+  // scrubber finding, for the error log and the counters
+  typedef struct packed {
+    logic        corrected;      // a single-bit error was written back
+    logic        uncorrectable;  // a double-bit error was found
+    logic        slot;
+    logic [7:0]  bank;
+    logic [15:0] address;        // bank address
+  } omp_scrub_event_t;
+
   // SEQUENCER TO ORTHOGONALIZER
   // Private to the sequencer and the orthogonalizer; both sides change together.
   localparam int unsigned PilotsPerRow = 4;  // pilot buffer row, one DMA beat
@@ -496,5 +505,49 @@ package omp_pkg;
     logic [ShiftW-1:0]        shift;          // search shift
     logic                     ecc_fatal;      // double-bit error in the Q store or pilots
   } omp_orth_stat_t;
+
+  // SEQUENCER SLOT PIPE
+  // A slot is injected seven cycles before its lane op reaches the array, so that its
+  // dictionary read lands in the operand cycle. Each field leaves the pipe at the stage where
+  // its consumer needs it.
+  typedef struct packed {
+    logic                 valid;
+    // stage 0: dictionary read
+    logic                 dict_rd;
+    omp_dict_rd_kind_e    dict_kind;
+    logic [RowW-1:0]      dict_row;
+    logic [AtomW-1:0]     dict_atom;
+    logic [FoldW-1:0]     dict_fold;
+    logic                 spec;         // read while the energy verdict is open
+    // stage 3: Q store and pilot reads
+    logic                 q_rd;
+    logic [KW-1:0]        q_col;
+    logic [FoldW-1:0]     q_fold;
+    logic                 pilot_rd;
+    logic                 pilot_first;
+    logic                 pilot_last;
+    logic [PilotRowW-1:0] pilot_row;
+    // stage 4: broadcast row
+    logic                 row_sel;
+    logic [RowW-1:0]      row;
+    // stage 5: operands and write-back
+    omp_orth_a_e          a_sel;
+    omp_orth_b_e          b_sel;
+    logic [FoldW-1:0]     fold;
+    logic [KW-1:0]        coef_idx;
+    omp_orth_wb_e         wb;
+    logic [KW-1:0]        wb_col;
+    // lane op
+    logic                 op_valid;
+    omp_lane_op_t         op;
+  } omp_seq_slot_t;
+
+  // finished job waiting for its back substitution and for done_ready
+  typedef struct packed {
+    logic      valid;
+    logic      need_bs;
+    logic      kill_wait;  // killed during its back substitution
+    omp_done_t done;
+  } omp_seq_record_t;
 
 endpackage

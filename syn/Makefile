@@ -1,0 +1,65 @@
+SHELL := /bin/bash
+
+SYN_DIR   := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT      := $(patsubst %/,%,$(dir $(SYN_DIR)))
+WORK      ?= $(ROOT)/build/syn
+FLOW_HOME ?= /opt/orfs/flow
+BUILD     ?= 0
+UNIT      ?=
+NICE      ?=
+FLOW_ARGS ?=
+VARIANT   ?= build$(BUILD)
+
+# Variables given to this make stay out of the flow's own command line, which it re-splits.
+MAKEOVERRIDES :=
+
+SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'worst register paths WC' \
+	'worst setup path detail WC' 'hold BC' 'end'
+
+FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK) FLOW_VARIANT=$(VARIANT) \
+	$(if $(filter-out 0,$(BUILD)),VERILOG_TOP_PARAMS='Cfg omp_pkg::build_cfg($(BUILD))') $(FLOW_ARGS)
+
+.PHONY: synth synth-unit ram-check clean
+
+# SYNTHESIS AND TIMING
+# $(1) is the top module. The report must hold every section, or the run counts as failed.
+define synth_run
+	@mkdir -p $(WORK)
+	@echo "== synthesis of $(1), build $(BUILD), logs in $(WORK)/logs/asap7/$(1)/$(VARIANT)"
+	@$(FLOW) DESIGN_NAME=$(1) synth > $(WORK)/synth_$(1)_$(VARIANT).log 2>&1 \
+	  || { tail -n 30 $(WORK)/synth_$(1)_$(VARIANT).log; exit 1; }
+	@rm -f $(WORK)/reports/asap7/$(1)/$(VARIANT)/omp_synth.rpt
+	@$(FLOW) DESIGN_NAME=$(1) RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=omp_report run \
+	  > $(WORK)/report_$(1)_$(VARIANT).log 2>&1 \
+	  || { tail -n 30 $(WORK)/report_$(1)_$(VARIANT).log; exit 1; }
+	@rpt=$(WORK)/reports/asap7/$(1)/$(VARIANT)/omp_synth.rpt; \
+	  status=0; for s in $(SECTIONS); do \
+	    grep -qx "== $$s" $$rpt 2>/dev/null || { echo "missing report section: $$s"; status=1; }; \
+	  done; \
+	  [ $$status = 0 ] || { tail -n 30 $(WORK)/report_$(1)_$(VARIANT).log; exit 1; }; \
+	  awk '/^== worst setup path detail/ { skip = 1 } /^== hold/ { skip = 0 } \
+	    /^== / { lines = 0 } !skip && lines++ < 14' $$rpt; \
+	  echo "report: $$rpt"
+endef
+
+synth:
+	$(call synth_run,omp_top)
+
+synth-unit:
+	@[ -n "$(UNIT)" ] || { echo "usage: make synth-unit UNIT=<module> [BUILD=<n>]"; exit 1; }
+	$(call synth_run,$(UNIT))
+
+# MACRO RAM CHECK
+# The RAM wrappers in their synthesis view, on the macro models, against a plain array.
+ram-check:
+	@mkdir -p $(WORK)/ram_check
+	iverilog -g2012 -DSYNTHESIS -s omp_ram_check_top -o $(WORK)/ram_check/sim \
+	  $(SYN_DIR)/check/omp_ram_check.sv $(SYN_DIR)/check/omp_ram_check_top.sv \
+	  $(ROOT)/rtl/omp_ram_macro.sv $(ROOT)/rtl/omp_ram_2p.sv \
+	  $(addprefix $(ROOT)/,$(shell cat $(SYN_DIR)/models/models.f))
+	@vvp -n $(WORK)/ram_check/sim | tee $(WORK)/ram_check/sim.log | tail -n 6
+	@grep -qE '^[0-9]+ passed, 0 failed$$' $(WORK)/ram_check/sim.log
+
+clean:
+	rm -rf $(WORK)

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in
 it and worked from the requirements and the plan alone. Each row is a
 failing case they showed, with the fix taken into the plan and the test or
 run that covers it. A test named as "planned" has not been written or run
-yet and stands in the known issues of the README.
+yet and stands in the known issues of the README. The tests named here are
+those of ``make test``.
 
 First review
 ------------
@@ -34,8 +35,8 @@ First review
 9     A failed completion write leaves last lap's entry    minor     Phase bit, error log with tag and status,   planned: ``completion_write_error``
       in place.                                                      and a sequence number (second review,
                                                                      case 3).
-10    A one-word pilot buffer takes 128 cycles to empty.   minor     128-bit buffer, four pilots a cycle.        planned: ``cycle_target``
-11    The cycle table left out about 200 cycles.           minor     Rows added, margin about 10 %.              planned: ``cycle_target``
+10    A one-word pilot buffer takes 128 cycles to empty.   minor     128-bit buffer, four pilots a cycle.        ``cycle_target`` (11,394 cycles a job)
+11    The cycle table left out about 200 cycles.           minor     Rows added, margin about 10 %.              ``cycle_target`` (11,394 cycles a job)
 12    A 16x18 multiplier cannot square the accumulator.    minor     18x18 multipliers and a stated shift.       ``dv/unit/corr_array`` saturation
                                                                                                                  and shift cases, and the top-level
                                                                                                                  tests against the model

@@ -1,0 +1,151 @@
+SHELL := /bin/bash
+
+BUILDS := 0 1 2 3 4 5
+DEFAULT_BUILD := 0
+FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
+	reset cycle_target
+SHORT_TESTS := smoke random
+SEED ?= 1
+JOBS ?= 8
+RUN_TIMEOUT ?= 1200
+# The default build runs the long tests, so it gets the optimizer and most compile jobs.
+# The other builds run two short tests, where a cheap compile wins.
+TB_OPT ?= -O1
+TB_OPT_SHORT ?= -O0
+SHORT_COMPILE_JOBS ?= 2
+
+RTL_F ?= rtl/omp.f
+RTL_SRCS := $(shell sed -e 's@//.*@@' $(RTL_F))
+TB_SRCS := dv/model/omp_model_dpi_pkg.sv dv/tb/omp_tb_pkg.sv dv/tb/omp_apb_bfm.sv \
+	dv/tb/omp_axi_mem.sv dv/tb/omp_tb_top.sv
+TB_INCS := $(wildcard dv/tb/*.svh)
+MODEL_SRCS := dv/model/omp_model.cpp dv/model/omp_model_dpi.cpp
+MODEL_HDRS := $(wildcard dv/model/*.h)
+KNOWN_FAILURES := dv/known_failures.txt
+
+TB_DIR := build/tb
+LINT_DIR := build/lint
+ELAB_DIR := build/elab
+# RAM macros are black boxes to elaboration
+MACRO_MODELS := $(wildcard syn/models/fake*.v)
+
+VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style \
+	--top-module omp_tb_top -Idv/tb -LDFLAGS -lz
+
+TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
+TEST_RUNS := $(foreach t,$(FULL_TESTS),run-$(DEFAULT_BUILD)-$(t)) \
+	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t)))
+UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
+
+.PHONY: all lint test elab study synth mutants tb-bins test-runs test-summary unit-tests clean
+.PHONY: $(TEST_RUNS)
+
+all: lint test elab
+
+# LINT
+LINT_RUNS := $(foreach b,$(BUILDS),lint-$(b))
+.PHONY: $(LINT_RUNS)
+
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(LINT_RUNS)
+
+$(LINT_RUNS): lint-%:
+	@mkdir -p $(LINT_DIR)
+	@status=0; \
+	verilator --lint-only -Wall --top-module omp_lint_top -GBUILD=$* dv/lint/waivers.vlt \
+	  -f $(RTL_F) dv/lint/omp_lint_top.sv > $(LINT_DIR)/verilator_b$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/verilator_b$*.log; status=1; }; \
+	slang -f dv/lint/slang.f -f $(RTL_F) dv/lint/omp_lint_top.sv --top omp_lint_top \
+	  -G BUILD=$* > $(LINT_DIR)/slang_b$*.log 2>&1 \
+	  || { cat $(LINT_DIR)/slang_b$*.log; status=1; }; \
+	if [ $$status = 0 ]; then echo "lint build $*: clean"; else echo "lint build $*: FAILED"; fi; \
+	exit $$status
+
+# TEST
+test:
+	@$(MAKE) --no-print-directory -j$(JOBS) tb-bins
+	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
+	  $(MAKE) --no-print-directory test-summary
+
+tb-bins: $(TB_BINS)
+
+$(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(@D)
+	@echo "== compile testbench, build $*"
+	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) \
+	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) -CFLAGS "$(TB_OPT)",--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
+	  -CFLAGS "-I$(CURDIR)/dv/model" -f $(RTL_F) $(TB_SRCS) \
+	  $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
+	  || { tail -n 40 $(@D)/compile.log; exit 1; }
+
+test-runs: $(TEST_RUNS)
+
+# Each run leaves a log and an exit code and never stops the others.
+$(TEST_RUNS): run-%:
+	@b=$(word 1,$(subst -, ,$*)); t=$(subst $(word 1,$(subst -, ,$*))-,,$*); \
+	  dir=$(TB_DIR)/build$$b; \
+	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$t +SEED=$(SEED) \
+	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$dir/$$t.log 2>&1; \
+	  echo $$? > $$dir/$$t.rc; \
+	  echo "   ran build $$b $$t: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
+
+unit-tests:
+	@mkdir -p $(TB_DIR)
+	@for d in $(UNIT_DIRS); do \
+	  name=$$(basename $$d); target=""; \
+	  grep -q '^run:' $$d/Makefile && target=run; \
+	  [ -z "$$target" ] && grep -q '^test:' $$d/Makefile && target=test; \
+	  [ -z "$$target" ] && continue; \
+	  $(MAKE) --no-print-directory -C $$d $$target > $(TB_DIR)/unit_$$name.log 2>&1; \
+	  echo $$? > $(TB_DIR)/unit_$$name.rc; \
+	  echo "   ran unit $$name: exit $$(cat $(TB_DIR)/unit_$$name.rc)"; \
+	done
+
+# A run passes when it exits with zero and its last line reports no failed check.
+test-summary:
+	@status=0; printf '\n%-8s %-14s %-8s %s\n' build test result checks; \
+	for r in $(TEST_RUNS); do \
+	  b=$$(echo $$r | cut -d- -f2); t=$$(echo $$r | cut -d- -f3-); \
+	  log=$(TB_DIR)/build$$b/$$t.log; rc=$$(cat $(TB_DIR)/build$$b/$$t.rc 2>/dev/null || echo 1); \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log 2>/dev/null | tail -n 1); \
+	  if [ "$$rc" = 0 ] && [[ "$$line" =~ ' 0 failed' ]]; then result=PASS; \
+	  elif grep -q "^$$b:$$t " $(KNOWN_FAILURES) 2>/dev/null; then result=KNOWN; \
+	  else result=FAIL; status=1; fi; \
+	  printf '%-8s %-14s %-8s %s\n' $$b $$t $$result "$${line:-no summary line, exit $$rc}"; \
+	done; \
+	for d in $(UNIT_DIRS); do \
+	  name=$$(basename $$d); [ -f $(TB_DIR)/unit_$$name.rc ] || continue; \
+	  rc=$$(cat $(TB_DIR)/unit_$$name.rc); \
+	  if [ "$$rc" = 0 ]; then result=PASS; \
+	  elif grep -q "^unit:$$name " $(KNOWN_FAILURES) 2>/dev/null; then result=KNOWN; \
+	  else result=FAIL; status=1; fi; \
+	  printf '%-8s %-14s %-8s %s\n' unit $$name $$result "exit $$rc"; \
+	done; exit $$status
+
+# ELABORATION
+# Yosys must find no latch, loop, undriven or multiply driven net in the default build.
+ELAB_SCRIPT := read_verilog -lib $(MACRO_MODELS); \
+	read_slang -D SYNTHESIS -f $(RTL_F) --top omp_top; \
+	hierarchy -top omp_top; proc; check -assert; \
+	tee -o $(ELAB_DIR)/latches.txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*
+
+elab:
+	@mkdir -p $(ELAB_DIR)
+	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys.log -p '$(ELAB_SCRIPT)' \
+	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys.log | tail -n 40; exit 1; }
+	@echo "elab: check passed, latches: $$(cat $(ELAB_DIR)/latches.txt)"
+
+# NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside the per-landing CI)
+study:
+	python3 dv/scripts/omp_study.py
+
+synth:
+	$(MAKE) -C syn synth
+
+mutants:
+	python3 dv/mutants/run.py
+
+clean:
+	rm -rf build/tb build/lint build/elab

@@ -1,0 +1,206 @@
+// COMPLETION CHECK
+function string job_text(job_t job);
+  return $sformatf(
+      "job %0d (ring %0d, tag 0x%08h, M %0d N %0d K %0d slot %0d thr 0x%08h)",
+      job.pos,
+      job.pos % 256,
+      job.tag,
+      job.m,
+      job.n,
+      job.k,
+      job.slot,
+      job.desc[8]
+  );
+endfunction
+
+function bit job_ran(job_t job);
+  return job.status == StatusOk;
+endfunction
+
+task check_completion(logic [127:0] entry, job_t job);
+  string name;
+  int unsigned failed_before;
+  int unsigned status;
+  int unsigned stop;
+
+  name = job_text(job);
+  failed_before = checks_failed;
+  status = entry[79:72];
+  stop = entry[83:80];
+  check_eq(entry[63:32], next_sequence, {name, ": completion sequence"});
+  check_eq(entry[103:96], job.pos % 256, {name, ": completion ring index"});
+  check_eq(entry[95], job.pos < 256, {name, ": completion phase"});
+  check_eq({entry[94:84], entry[71:64]}, 0, {name, ": completion reserved bits"});
+  if (job.status_only) begin
+    check_eq(status, job.status, {name, ": completion status"});
+    next_sequence++;
+    return;
+  end
+  check_eq(entry[31:0], job.tag, {name, ": completion tag"});
+  if (status != job.status)
+    fail($sformatf(
+         "%s: completion status expected %s, seen %s",
+         name,
+         status_name(
+             job.status
+         ),
+         status_name(
+             status
+         )
+         ));
+  else checks_passed++;
+  if (stop != job.stop)
+    fail($sformatf(
+         "%s: stop reason expected %s, seen %s", name, stop_name(job.stop), stop_name(stop)));
+  else checks_passed++;
+  check_eq(entry[111:104], job.support, {name, ": completion support"});
+  check_eq(entry[119:112], job.iterations, {name, ": completion iterations"});
+  check_eq(entry[127:120], job.rejects, {name, ": completion rejections"});
+  if (job_ran(job) && job.result_in_range) check_result(job);
+  else if (job.result_in_range) check_result_untouched(job);
+  if (checks_failed != failed_before)
+    $display(
+        "      %s: expected status %s stop %s support %0d iterations %0d rejects %0d",
+        name,
+        status_name(
+            job.status
+        ),
+        stop_name(
+            job.stop
+        ),
+        job.support,
+        job.iterations,
+        job.rejects
+    );
+  next_sequence++;
+endtask
+
+task check_result(job_t job);
+  logic [127:0] beat;
+  string name;
+  name = job_text(job);
+
+  beat = u_mem.read128(job.result_addr);
+  check_eq(beat[31:0], job.tag, {name, ": result tag"});
+  check_eq(beat[39:32], job.status, {name, ": result status"});
+  check_eq(beat[43:40], job.stop, {name, ": result stop reason"});
+  check_eq(beat[55:48], job.support, {name, ": result support"});
+  check_eq(beat[63:56], job.iterations, {name, ": result iterations"});
+  check_eq(beat[95:64], job.energy, {name, ": result final energy"});
+  check_eq(beat[103:96], job.rejects, {name, ": result rejections"});
+  check_eq({beat[127:104], beat[47:44]}, 0, {name, ": result header reserved bits"});
+
+  for (int unsigned i = 0; i < job.support && i < MaxK; i++) begin
+    beat = u_mem.read128(job.result_addr + 16 * longint'(1 + i));
+    check_eq(beat[31:0], job.atoms[i], $sformatf("%s: atom %0d", name, i));
+    check_eq(beat[63:32], job.coef_re[i], $sformatf("%s: coefficient %0d real", name, i));
+    check_eq(beat[95:64], job.coef_im[i], $sformatf("%s: coefficient %0d imaginary", name, i));
+    check_eq(beat[127:96], 0, $sformatf("%s: atom %0d reserved bits", name, i));
+  end
+
+  // nothing past the support
+  beat = u_mem.read128(job.result_addr + 16 * longint'(1 + job.support));
+  check(beat == {16{Poison}}, $sformatf(
+        "%s: beat %0d past the support was written", name, 1 + job.support));
+endtask
+
+task check_result_untouched(job_t job);
+  logic [127:0] beat;
+  beat = u_mem.read128(job.result_addr);
+  check(beat == {16{Poison}}, $sformatf(
+        "%s: result buffer written for a job that never ran", job_text(job)));
+endtask
+
+// COMPLETION RING
+// Reads CQ_TAIL once, checks every new entry in ring order and hands the space back.
+task collect_some(output bit progress);
+  logic [31:0] tail;
+  progress = 1'b0;
+  u_apb.peek(RegCqTail, tail);
+  tail = tail & 32'h1FF;
+  if (((tail - cq_head) & 32'h1FF) > submitted - completed) begin
+    fail($sformatf(
+         "CQ_TAIL %0d is %0d entries past CQ_HEAD %0d with only %0d jobs outstanding",
+         tail,
+         (tail - cq_head) & 32'h1FF,
+         cq_head,
+         submitted - completed
+         ));
+  end
+  while (cq_head != tail) begin
+    logic [127:0] entry;
+    entry = u_mem.read128(CqBase + longint'(cq_head % RingEntries) * CompletionBytes);
+    if (jobs.size() == 0) begin
+      fail($sformatf(
+           "completion at ring position %0d with no job outstanding: %032h", cq_head, entry));
+    end else begin
+      job_t job;
+      job = jobs.pop_front();
+      check_completion(entry, job);
+      if (job.status == StatusOk) completions_ok++;
+      else completions_error++;
+    end
+    cq_head = (cq_head + 1) % 512;
+    completed++;
+    progress = 1'b1;
+    last_completion_cycle = cycle;
+  end
+  if (progress) begin
+    u_apb.write(RegIrqStatus, IrqCompletion);
+    u_apb.write(RegCqHead, cq_head);
+  end else begin
+    wait_cycles(PollInterval);
+  end
+endtask
+
+// Waits until at most `left` jobs are outstanding.
+task collect_until(int unsigned left, longint unsigned stall_limit = 3_000_000);
+  bit progress;
+  longint unsigned last_progress = cycle;
+  while (submitted - completed > left) begin
+    collect_some(progress);
+    if (progress) last_progress = cycle;
+    if (cycle - last_progress > stall_limit) begin
+      fail($sformatf(
+           "no completion for %0d cycles with %0d jobs outstanding (next: %s)",
+           stall_limit,
+           submitted - completed,
+           job_text(
+               jobs[0]
+           )
+           ));
+      finish_test();
+    end
+  end
+endtask
+
+task collect_all();
+  collect_until(0);
+endtask
+
+// Nothing more may arrive once every submitted entry has its completion.
+task drain_check();
+  logic [ 31:0] value;
+  logic [127:0] entry;
+  wait_cycles(2000);
+  u_apb.read_check(RegCqTail, cq_head, 32'h1FF, "after the drain");
+  u_apb.read_check(RegSqHead, sq_tail, 32'h1FF, "after the drain");
+  u_apb.read_check(RegCqSequence, next_sequence, 32'hFFFF_FFFF, "after the drain");
+  u_apb.read_check(RegCntJobs, completed, 32'hFFFF_FFFF, "CNT_JOBS after the drain");
+  u_apb.read_check(RegStatus, 0, 32'h1, "STATUS.BUSY after the drain");
+  entry = u_mem.read128(CqBase + longint'(cq_head % RingEntries) * CompletionBytes);
+  check(entry[63:32] != next_sequence, "a completion entry beyond CQ_TAIL was written");
+  u_apb.read(RegCntJobErrors, value);
+  check_eq(value, completions_error, "CNT_JOB_ERRORS after the drain");
+endtask
+
+// TEST END
+task finish_test();
+  $display("AXI: %0d reads, %0d writes, at most %0d reads outstanding", u_mem.reads_issued,
+           u_mem.writes_issued, u_mem.most_reads_outstanding);
+  $display("jobs: %0d submitted, %0d completed, %0d OK, %0d with an error status", submitted,
+           completed, completions_ok, completions_error);
+  summary();
+  if (checks_failed != 0 || checks_passed == 0) $fatal(1, "test failed");
+  $finish;
+endtask

@@ -1,0 +1,129 @@
+`timescale 1ps / 1ps
+
+module omp_tb_top
+  import omp_pkg::*;
+  import omp_tb_pkg::*;
+  import omp_model_dpi_pkg::*;
+#(
+    parameter int unsigned BUILD = 0
+);
+
+  localparam omp_cfg_t Cfg = build_cfg(BUILD);
+  localparam int unsigned ClockPeriod = 2500;  // ps, 400 MHz
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  // Reset falls before the first edge, so flops that start from random values see an
+  // asynchronous reset event instead of waiting for a clock.
+  initial #(ClockPeriod / 10) rst_n = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DEVICE UNDER TEST
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic     irq;
+
+  omp_top #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .irq_o    (irq)
+  );
+
+  // BUS MODELS
+  omp_apb_bfm u_apb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (apb_req),
+      .rsp_i (apb_rsp)
+  );
+
+  omp_axi_mem u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  // CYCLE WATCHDOG
+  longint unsigned cycle_limit = 50_000_000;
+
+  initial begin
+    void'($value$plusargs("TIMEOUT=%d", cycle_limit));
+    wait (cycle >= cycle_limit);
+    fail($sformatf("testbench watchdog: test still running after %0d cycles", cycle_limit));
+    summary();
+    $fatal(1, "hung test");
+  end
+
+`ifndef SYNTHESIS
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else fail("irq_o is X out of reset");
+
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq)
+  else fail("irq_o high while rst_ni is low");
+`endif
+
+  // HOST, SCOREBOARD AND TESTS
+  // These tasks sit in a class because the simulator inlines module tasks at every call
+  // site, which made one test process too large to compile. Class methods compile once.
+  class omp_tb_env;
+    `include "omp_tb_host.svh"
+    `include "omp_tb_scoreboard.svh"
+    `include "omp_tb_tests.svh"
+  endclass
+
+  omp_tb_env env;
+
+  // TEST SELECTION
+  initial begin
+    string test;
+    int unsigned seed;
+    if (!$value$plusargs("TEST=%s", test)) test = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("test %s, seed %0d, build %0d: LANES %0d K_MAX %0d M_MAX %0d N_MAX %0d", test, seed,
+             BUILD, Cfg.lanes, Cfg.k_max, Cfg.m_max, Cfg.n_max);
+    omp_model_reset();
+    env = new;
+    env.reset_dut(8);
+
+    // Only the reset test starts an access in the first cycle after the release.
+    env.wait_cycles(4);
+    case (test)
+      "smoke": env.test_smoke();
+      "random": env.test_random();
+      "back_to_back": env.test_back_to_back();
+      "ring_wrap": env.test_ring_wrap();
+      "backpressure": env.test_backpressure();
+      "desc_checks": env.test_desc_checks();
+      "registers": env.test_registers();
+      "load_crc": env.test_load_crc();
+      "reset": env.test_reset();
+      "cycle_target": env.test_cycle_target();
+      "axi_errors": env.test_axi_errors();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    env.finish_test();
+  end
+
+endmodule

@@ -108,7 +108,8 @@ offset   name                 access  reset        fields
 0x0A4    ERRLOG_ENTRY0        RO      0            oldest entry: [7:0] code, [15:8] ring index,
                                                    [16] source (0 job, 1 dictionary)
 0x0A8    ERRLOG_ENTRY1        RO      0            job tag, or dictionary ID
-0x0AC    ERRLOG_ENTRY2        RO      0            detail: [0] slot, [8:1] bank, [31:16] address
+0x0AC    ERRLOG_ENTRY2        RO      0            detail: [0] slot, [8:1] bank, [31:16] bank
+                                                   address
 0x0B0    ERRLOG_POP           WO      --           any write removes the oldest entry
 0x0C0    CNT_JOBS             RO      0            completions written
 0x0C4    CNT_JOB_ERRORS       RO      0            completions with status other than OK
@@ -126,6 +127,26 @@ offset   name                 access  reset        fields
 
 Counters saturate at 0xFFFFFFFF. The error log holds 16 entries, and an
 entry pushed into a full log is counted as lost.
+
+Besides the dictionary reads of jobs, three memories report their own
+SECDED findings. A corrected single-bit error is counted in
+CNT_ECC_CORRECTED, and a scrubber correction counts when its word is
+written back. A double-bit error is counted in CNT_ECC_FATAL, sets
+IRQ_STATUS.ERROR and enters the error log with code 0x07 when it is
+found:
+
+- Scrubber: source dictionary, ENTRY1 the slot's dictionary ID, ENTRY2
+  the slot, the bank and the bank address (slot times the words per slot,
+  plus the word). The word is left as it is and is reported again on the
+  next pass.
+- Dictionary-load buffer: source dictionary, ENTRY1 the load's dictionary
+  ID, ENTRY2 the slot. The load ends READ_ERROR, which is then not counted
+  in CNT_AXI_ERRORS.
+- LS unit R store, read during a job's back substitution: source job, the
+  job's ring index and tag.
+
+These entries wait one deep per source behind the completion entries,
+and one that finds its place still taken is counted as lost.
 
 Illegal writes, answered with PSLVERR:
 
@@ -238,7 +259,9 @@ code    status                meaning
 0x04    DESC_READ_ERR         the descriptor read got SLVERR or DECERR
 0x05    PILOT_READ_ERR        the pilot read got SLVERR or DECERR
 0x06    RESULT_WRITE_ERR      a result-buffer write got SLVERR or DECERR
-0x07    ECC_UNCORRECTABLE     the job read a double-bit error
+0x07    ECC_UNCORRECTABLE     the job read a double-bit error, in the
+                              dictionary, its working memories or the R
+                              store during its back substitution
 0x08    WATCHDOG              the job's watchdog expired
 0x09    ABORTED               the job was aborted
 ======  ====================  ===============================================
@@ -263,7 +286,9 @@ code    load status      meaning
 1       BUSY             a load is running
 2       OK               the slot is VALID with the new dictionary
 3       CRC_ERROR        the CRC differed, the slot is FAILED
-4       READ_ERROR       a load read got SLVERR or DECERR, the slot is FAILED
+4       READ_ERROR       a load read got SLVERR or DECERR, or a load beat
+                         had a double-bit error in the load buffer, the
+                         slot is FAILED
 5       ABORTED          the load was aborted, the slot is EMPTY
 6       BAD_SHAPE        M or N outside the build limits or M*N above
                          131,072, or the slot already loading; nothing
@@ -315,4 +340,8 @@ Where two requests meet:
   (its back substitution has finished) is ignored and counted, and the job
   completes with its own status.
 - A CQ_HEAD write frees completion space from the next cycle on.
+- A double-bit error in the R store and a kill of the same job in one
+  cycle, or the error first: the job completes ECC_UNCORRECTABLE. A kill
+  first: the job completes with the kill's status and the error is only
+  logged.
 - Load start and descriptor check are ordered as stated above.

@@ -25,7 +25,12 @@ module omp_dict_scrub
     // decoded row of the scrub read
     input logic                   rsp_valid_i,
     input logic [Lanes-1:0]       rsp_corrected_i,
-    input logic [Lanes-1:0][31:0] rsp_data_i
+    input logic [Lanes-1:0]       rsp_uncorrectable_i,
+    input logic [Lanes-1:0][31:0] rsp_data_i,
+
+    // findings
+    output logic             event_valid_o,
+    output omp_scrub_event_t event_o
 );
 
   typedef logic [SlotAddrW-1:0] slot_addr_t;
@@ -50,14 +55,17 @@ module omp_dict_scrub
 
   assign due = interval_i != '0 && timer_q >= interval_i;
 
-  // LOWEST CORRECTED BANK
+  // LOWEST FLAGGED BANK
+  // Flagged banks are taken one per step in bank order. A corrected word is written back,
+  // and a double-bit word is only reported, because its data is lost.
   logic  [Lanes-1:0] candidates;
   logic              found;
+  logic              found_double;
   lane_t             found_bank;
 
   always_comb begin
     for (int b = 0; b < int'(Lanes); b++) begin
-      candidates[b] = rsp_corrected_i[b] && lane_t'(b) >= floor_q;
+      candidates[b] = (rsp_corrected_i[b] || rsp_uncorrectable_i[b]) && lane_t'(b) >= floor_q;
     end
     found = |candidates;
     found_bank = '0;
@@ -66,11 +74,13 @@ module omp_dict_scrub
         found_bank = lane_t'(b);
       end
     end
+    found_double = rsp_uncorrectable_i[found_bank];
   end
 
   // WALK
   logic advance;
   logic row_last;
+  logic report_double;
 
   assign row_last = addr_q == slot_addr_t'(Cfg.slot_words - 1);
 
@@ -112,7 +122,7 @@ module omp_dict_scrub
         end
         ScWait: begin
           if (rsp_valid_i) begin
-            if (found) begin
+            if (found && !found_double) begin
               bank_q  <= found_bank;
               data_q  <= rsp_data_i[found_bank];
               state_q <= ScWrite;
@@ -143,11 +153,15 @@ module omp_dict_scrub
         end
       end else if (state_q == ScWrite && req_grant_i) begin
         floor_q <= bank_q + 1'b1;
+      end else if (report_double) begin
+        floor_q <= found_bank + 1'b1;
       end
     end
   end
 
+  assign report_double = state_q == ScWait && rsp_valid_i && found && found_double;
   assign advance = (state_q == ScWait && rsp_valid_i && !found)
+      || (report_double && found_bank == lane_t'(Lanes - 1))
       || (state_q == ScWrite && (stale_q || !slot_valid_i[slot_q]))
       || (state_q == ScWrite && req_grant_i && bank_q == lane_t'(Lanes - 1));
 
@@ -164,8 +178,48 @@ module omp_dict_scrub
       .code_o(req_word_o)
   );
 
+  // FINDINGS
+  // One event for every write-back granted and one for every double-bit word reported. The
+  // address is the bank address, slot included.
+  logic report_corrected;
+
+  assign report_corrected = state_q == ScWrite && req_valid_o && req_grant_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_o <= 1'b0;
+      event_o       <= '0;
+    end else begin
+      event_valid_o <= report_corrected || report_double;
+      if (report_corrected || report_double) begin
+        event_o.corrected     <= report_corrected;
+        event_o.uncorrectable <= report_double;
+        event_o.slot          <= slot_q;
+        event_o.bank          <= 8'(report_double ? found_bank : bank_q);
+        event_o.address       <= 16'({slot_q, addr_q});
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
+  initial begin
+    assert (LaneW <= 8 && SlotAddrW + 1 <= 16)
+    else $fatal(1, "scrub event fields too narrow");
+  end
+
+  a_event_one_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o |-> event_o.corrected != event_o.uncorrectable);
+
+  a_event_from_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_valid_o |-> $past(
+      state_q
+  ) inside {ScWait, ScWrite});
+
+  a_double_not_written_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report_double |=> state_q == ScIdle);
+
   a_grant_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_grant_i |-> req_valid_o);
 

@@ -25,6 +25,8 @@ module omp_dict_store
     output omp_slot_info_t   [ 1:0] slot_info_o,
     input  logic             [ 1:0] slot_in_use_i,
     input  logic             [31:0] scrub_interval_i,
+    output logic                    scrub_event_valid_o,
+    output omp_scrub_event_t        scrub_event_o,
 
     // DMA load client
     output logic                 dma_req_valid_o,
@@ -124,6 +126,7 @@ module omp_dict_store
   code_t                       scrub_word;
   logic                        scrub_rsp_valid;
   logic  [    Lanes-1:0]       scrub_corrected;
+  logic  [    Lanes-1:0]       scrub_uncorrectable;
   logic  [    Lanes-1:0][31:0] scrub_data;
   logic  [          1:0]       slot_valid;
 
@@ -133,20 +136,23 @@ module omp_dict_store
   omp_dict_scrub #(
       .Cfg(Cfg)
   ) u_scrub (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .interval_i     (scrub_interval_i),
-      .slot_valid_i   (slot_valid),
-      .req_valid_o    (scrub_valid),
-      .req_grant_i    (scrub_grant),
-      .req_write_o    (scrub_write),
-      .req_slot_o     (scrub_slot),
-      .req_addr_o     (scrub_addr),
-      .req_bank_o     (scrub_bank),
-      .req_word_o     (scrub_word),
-      .rsp_valid_i    (scrub_rsp_valid),
-      .rsp_corrected_i(scrub_corrected),
-      .rsp_data_i     (scrub_data)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .interval_i         (scrub_interval_i),
+      .slot_valid_i       (slot_valid),
+      .req_valid_o        (scrub_valid),
+      .req_grant_i        (scrub_grant),
+      .req_write_o        (scrub_write),
+      .req_slot_o         (scrub_slot),
+      .req_addr_o         (scrub_addr),
+      .req_bank_o         (scrub_bank),
+      .req_word_o         (scrub_word),
+      .rsp_valid_i        (scrub_rsp_valid),
+      .rsp_corrected_i    (scrub_corrected),
+      .rsp_uncorrectable_i(scrub_uncorrectable),
+      .rsp_data_i         (scrub_data),
+      .event_valid_o      (scrub_event_valid_o),
+      .event_o            (scrub_event_o)
   );
 
   // ACCESS SELECT
@@ -339,6 +345,7 @@ module omp_dict_store
   logic             s4_datapath;
   logic             s4_scrub;
   logic [Lanes-1:0] s5_corrected_q;
+  logic [Lanes-1:0] s5_uncorrectable_q;
   logic             s5_scrub_q;
 
   assign s4_datapath = s4_valid_q && s4_tag_q.op == OpRead;
@@ -346,11 +353,12 @@ module omp_dict_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_o     <= 1'b0;
-      ecc_valid_o    <= 1'b0;
-      ecc_o          <= '0;
-      s5_scrub_q     <= 1'b0;
-      s5_corrected_q <= '0;
+      rd_valid_o         <= 1'b0;
+      ecc_valid_o        <= 1'b0;
+      ecc_o              <= '0;
+      s5_scrub_q         <= 1'b0;
+      s5_corrected_q     <= '0;
+      s5_uncorrectable_q <= '0;
     end else begin
       rd_valid_o          <= s4_datapath;
       ecc_valid_o         <= s4_datapath && (|bank_corrected || |bank_uncorrectable);
@@ -359,6 +367,7 @@ module omp_dict_store
       ecc_o.ring_idx      <= s4_tag_q.ring_idx;
       s5_scrub_q          <= s4_scrub;
       s5_corrected_q      <= s4_scrub ? bank_corrected : '0;
+      s5_uncorrectable_q  <= s4_scrub ? bank_uncorrectable : '0;
     end
   end
 
@@ -371,6 +380,7 @@ module omp_dict_store
   // Scrub reads use no rotation, so the output register holds the row in bank order.
   assign scrub_rsp_valid = s5_scrub_q;
   assign scrub_corrected = s5_corrected_q;
+  assign scrub_uncorrectable = s5_uncorrectable_q;
   assign scrub_data = word_row_t'(rd_data_o);
 
   // ASSERTIONS
@@ -409,6 +419,20 @@ module omp_dict_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_valid && bank_tag.op == OpScrubWrite |-> $onehot0(
       ram_en
+  ));
+
+  a_scrub_double_event_from_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_event_valid_o && scrub_event_o.uncorrectable |-> $past(
+      scrub_rsp_valid && (scrub_uncorrectable != '0)
+  ));
+
+  a_scrub_events_from_valid_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_event_valid_o |-> scrub_event_o.slot ? $past(
+      slot_valid[1]
+  ) : $past(
+      slot_valid[0]
   ));
 
   a_scrub_response_in_bank_order :

@@ -6,45 +6,47 @@ module omp_dma
     parameter type axi_req_t = omp_pkg::axi_req_t,
     parameter type axi_rsp_t = omp_pkg::axi_rsp_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    output axi_req_t                            axi_req_o,
-    input  axi_rsp_t                            axi_rsp_i,
-    input  logic                                desc_req_valid_i,
-    output logic                                desc_req_ready_o,
-    input  omp_dma_req_t                        desc_req_i,
-    output logic                                desc_beat_valid_o,
-    output logic         [  Cfg.axi_data_w-1:0] desc_beat_data_o,
-    output logic                                desc_beat_last_o,
-    output logic                                desc_done_valid_o,
-    output logic         [                 1:0] desc_done_resp_o,
-    input  logic                                pilot_req_valid_i,
-    output logic                                pilot_req_ready_o,
-    input  omp_dma_req_t                        pilot_req_i,
-    output logic                                pilot_beat_valid_o,
-    output logic         [  Cfg.axi_data_w-1:0] pilot_beat_data_o,
-    output logic                                pilot_beat_last_o,
-    output logic                                pilot_done_valid_o,
-    output logic         [                 1:0] pilot_done_resp_o,
-    input  logic                                load_req_valid_i,
-    output logic                                load_req_ready_o,
-    input  omp_dma_req_t                        load_req_i,
-    output logic                                load_beat_valid_o,
-    input  logic                                load_beat_ready_i,
-    output logic         [  Cfg.axi_data_w-1:0] load_beat_data_o,
-    output logic                                load_beat_last_o,
-    output logic                                load_done_valid_o,
-    output logic         [                 1:0] load_done_resp_o,
-    input  logic                                wr_req_valid_i,
-    output logic                                wr_req_ready_o,
-    input  omp_dma_req_t                        wr_req_i,
-    input  logic                                wr_data_valid_i,
-    output logic                                wr_data_ready_o,
-    input  logic         [  Cfg.axi_data_w-1:0] wr_data_i,
-    input  logic         [Cfg.axi_data_w/8-1:0] wr_strb_i,
-    input  logic                                wr_last_i,
-    output logic                                wr_done_valid_o,
-    output logic         [                 1:0] wr_done_resp_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    output axi_req_t                             axi_req_o,
+    input  axi_rsp_t                             axi_rsp_i,
+    input  logic                                 desc_req_valid_i,
+    output logic                                 desc_req_ready_o,
+    input  omp_dma_req_t                         desc_req_i,
+    output logic                                 desc_beat_valid_o,
+    output logic          [  Cfg.axi_data_w-1:0] desc_beat_data_o,
+    output logic                                 desc_beat_last_o,
+    output logic                                 desc_done_valid_o,
+    output logic          [                 1:0] desc_done_resp_o,
+    input  logic                                 pilot_req_valid_i,
+    output logic                                 pilot_req_ready_o,
+    input  omp_dma_req_t                         pilot_req_i,
+    output logic                                 pilot_beat_valid_o,
+    output logic          [  Cfg.axi_data_w-1:0] pilot_beat_data_o,
+    output logic                                 pilot_beat_last_o,
+    output logic                                 pilot_done_valid_o,
+    output logic          [                 1:0] pilot_done_resp_o,
+    input  logic                                 load_req_valid_i,
+    output logic                                 load_req_ready_o,
+    input  omp_dma_req_t                         load_req_i,
+    output logic                                 load_beat_valid_o,
+    input  logic                                 load_beat_ready_i,
+    output logic          [  Cfg.axi_data_w-1:0] load_beat_data_o,
+    output logic                                 load_beat_last_o,
+    output logic                                 load_done_valid_o,
+    output logic          [                 1:0] load_done_resp_o,
+    input  logic                                 wr_req_valid_i,
+    output logic                                 wr_req_ready_o,
+    input  omp_dma_req_t                         wr_req_i,
+    input  logic                                 wr_data_valid_i,
+    output logic                                 wr_data_ready_o,
+    input  logic          [  Cfg.axi_data_w-1:0] wr_data_i,
+    input  logic          [Cfg.axi_data_w/8-1:0] wr_strb_i,
+    input  logic                                 wr_last_i,
+    output logic                                 wr_done_valid_o,
+    output logic          [                 1:0] wr_done_resp_o,
+    output logic                                 ecc_valid_o,
+    output omp_ecc_flag_t                        ecc_o
 );
 
   localparam int unsigned IdW = Cfg.axi_id_w;
@@ -112,7 +114,9 @@ module omp_dma
       .load_beat_data_o  (load_beat_data_o),
       .load_beat_last_o  (load_beat_last_o),
       .load_done_valid_o (load_done_valid_o),
-      .load_done_resp_o  (load_done_resp_o)
+      .load_done_resp_o  (load_done_resp_o),
+      .ecc_valid_o       (ecc_valid_o),
+      .ecc_o             (ecc_o)
   );
 
   // WRITE SIDE
@@ -188,6 +192,10 @@ module omp_dma
   a_b_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_rsp_i.b_valid |-> axi_rsp_i.b.id == IdWrite);
+
+  a_ecc_flag_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_valid_o |-> (ecc_o.corrected || ecc_o.uncorrectable) && ecc_o.ring_idx == '0);
 
   a_ar_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -49,7 +49,11 @@ module omp_dma_rd
     output logic         [Cfg.axi_data_w-1:0] load_beat_data_o,
     output logic                              load_beat_last_o,
     output logic                              load_done_valid_o,
-    output logic         [               1:0] load_done_resp_o
+    output logic         [               1:0] load_done_resp_o,
+
+    // load buffer ECC
+    output logic          ecc_valid_o,
+    output omp_ecc_flag_t ecc_o
 );
 
   localparam int unsigned NumClients = 3;
@@ -63,6 +67,14 @@ module omp_dma_rd
   localparam int unsigned LoadBufBeats = MaxLoadBursts * MaxBurstBeats;
   localparam int unsigned LenW = 8;
 
+  // The load buffer keeps each beat as one SECDED codeword per 32-bit word, with the
+  // response beside them.
+  localparam int unsigned CodeW = 39;
+  localparam int unsigned BeatWords = Cfg.axi_data_w / 32;
+  localparam int unsigned LoadWordW = BeatWords * CodeW + 2;
+  localparam int unsigned LoadAddrW = $clog2(LoadBufBeats);
+  localparam int unsigned PrefetchDepth = 2;
+
   typedef logic [Cfg.axi_id_w-1:0] id_t;
   typedef logic [Cfg.axi_data_w-1:0] data_t;
   typedef logic [LenW-1:0] len_t;
@@ -72,9 +84,12 @@ module omp_dma_rd
   typedef logic [$clog2(LoadBufBeats+1)-1:0] credit_t;
 
   typedef struct packed {
-    data_t      data;
-    logic [1:0] resp;
-  } load_entry_t;
+    logic [1:0]                      resp;
+    logic [BeatWords-1:0][CodeW-1:0] code;
+  } load_word_t;
+
+  typedef logic [LoadAddrW-1:0] load_addr_t;
+  typedef logic [$clog2(PrefetchDepth+1)-1:0] prefetch_count_t;
 
   localparam id_t IdDesc = id_t'(AxiIdDesc);
   localparam id_t IdPilot = id_t'(AxiIdPilot);
@@ -146,6 +161,7 @@ module omp_dma_rd
   logic        read_done;
   logic        load_read_done;
   logic        load_pop;
+  logic        load_ram_read;
 
   assign ar_free = !ar_valid_q || ar_ready_i;
   assign slot_free = reads_q != reads_t'(MaxReads);
@@ -221,7 +237,7 @@ module omp_dma_rd
       end else if (load_read_done && !grant_load) begin
         load_reads_q <= load_reads_q - 1'b1;
       end
-      credit_q <= credit_q + credit_t'(load_pop)
+      credit_q <= credit_q + credit_t'(load_ram_read)
           - (grant_load ? credit_t'(burst_len[ClientLoad]) + 1'b1 : '0);
     end
   end
@@ -269,29 +285,95 @@ module omp_dma_rd
   assign load_read_done   = hit[ClientLoad] && r_last_q;
 
   // LOAD BUFFER
-  load_entry_t                              load_in;
-  load_entry_t                              load_head;
-  logic                                     load_buf_ready;
-  logic                                     load_buf_valid;
-  logic        [$clog2(LoadBufBeats+1)-1:0] load_buf_count;
+  // Beats are written into the RAM as they arrive and read ahead into a two-entry prefetch
+  // FIFO. A read is issued when the FIFO has room for it after this cycle's pop, so one
+  // beat a cycle can go in and out. Credit returns when a beat leaves the RAM, because the
+  // prefetch FIFO always has room for the beats read into it.
+  load_word_t      load_wdata;
+  load_word_t      load_rdata;
+  load_word_t      load_head;
+  load_addr_t      load_waddr_q;
+  load_addr_t      load_raddr_q;
+  credit_t         load_ram_count_q;  // beats in the RAM
+  logic            load_read_pending_q;
+  logic            load_buf_valid;
+  logic            prefetch_ready;
+  prefetch_count_t prefetch_count;
 
-  assign load_in.data = r_data_q;
-  assign load_in.resp = r_resp_q;
+  for (genvar w = 0; w < BeatWords; w++) begin : g_load_enc
+    omp_secded_enc u_enc (
+        .data_i(r_data_q[32*w+:32]),
+        .code_o(load_wdata.code[w])
+    );
+  end
+
+  assign load_wdata.resp = r_resp_q;
+  assign load_ram_read = load_ram_count_q != '0
+      && 32'(prefetch_count) + 32'(load_read_pending_q) < PrefetchDepth + 32'(load_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_waddr_q        <= '0;
+      load_raddr_q        <= '0;
+      load_ram_count_q    <= '0;
+      load_read_pending_q <= 1'b0;
+    end else begin
+      load_read_pending_q <= load_ram_read;
+      if (hit[ClientLoad]) begin
+        load_waddr_q <= load_waddr_q + 1'b1;
+      end
+      if (load_ram_read) begin
+        load_raddr_q <= load_raddr_q + 1'b1;
+      end
+      load_ram_count_q <= load_ram_count_q + credit_t'(hit[ClientLoad]) - credit_t'(load_ram_read);
+    end
+  end
+
+  omp_ram_2p #(
+      .Depth(LoadBufBeats),
+      .Width(LoadWordW)
+  ) u_load_ram (
+      .clk_i  (clk_i),
+      .we_i   (hit[ClientLoad]),
+      .waddr_i(load_waddr_q),
+      .wdata_i(load_wdata),
+      .re_i   (load_ram_read),
+      .raddr_i(load_raddr_q),
+      .rdata_o(load_rdata)
+  );
 
   omp_fifo #(
-      .Depth(LoadBufBeats),
-      .T    (load_entry_t)
-  ) u_load_buf (
+      .Depth(PrefetchDepth),
+      .T    (load_word_t)
+  ) u_load_prefetch (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (hit[ClientLoad]),
-      .in_ready_o (load_buf_ready),
-      .in_data_i  (load_in),
+      .in_valid_i (load_read_pending_q),
+      .in_ready_o (prefetch_ready),
+      .in_data_i  (load_rdata),
       .out_valid_o(load_buf_valid),
       .out_ready_i(load_pop),
       .out_data_o (load_head),
-      .count_o    (load_buf_count)
+      .count_o    (prefetch_count)
   );
+
+  // Words are corrected as the beat leaves for the client. A double-bit error fails the
+  // request like a SLVERR, unless the beat already carries an error response.
+  data_t                 load_head_data;
+  logic  [BeatWords-1:0] load_corrected;
+  logic  [BeatWords-1:0] load_uncorrectable;
+  logic  [          1:0] load_head_resp;
+
+  for (genvar w = 0; w < BeatWords; w++) begin : g_load_dec
+    omp_secded_dec u_dec (
+        .code_i         (load_head.code[w]),
+        .data_o         (load_head_data[32*w+:32]),
+        .corrected_o    (load_corrected[w]),
+        .uncorrectable_o(load_uncorrectable[w])
+    );
+  end
+
+  assign load_head_resp = (!load_head.resp[1] && |load_uncorrectable) ? RespSlverr : load_head.resp;
 
   logic  load_out_valid_q;
   data_t load_out_data_q;
@@ -311,7 +393,7 @@ module omp_dma_rd
   assign beat[ClientLoad]       = load_pop;
   assign beat_resp[ClientDesc]  = r_resp_q;
   assign beat_resp[ClientPilot] = r_resp_q;
-  assign beat_resp[ClientLoad]  = load_head.resp;
+  assign beat_resp[ClientLoad]  = load_head_resp;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_count
     assign beat_last[c] = remaining_q[c] == count_t'(1);
@@ -378,7 +460,7 @@ module omp_dma_rd
       job_data_q <= r_data_q;
     end
     if (load_pop) begin
-      load_out_data_q <= load_head.data;
+      load_out_data_q <= load_head_data;
     end
   end
 
@@ -400,6 +482,25 @@ module omp_dma_rd
   assign load_done_valid_o  = done_q[ClientLoad];
   assign load_done_resp_o   = err_q[ClientLoad];
 
+  // LOAD BUFFER ECC FLAGS
+  logic load_flag;
+
+  assign load_flag = load_pop && (|load_corrected || |load_uncorrectable);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_valid_o <= 1'b0;
+      ecc_o       <= '0;
+    end else begin
+      ecc_valid_o <= load_flag;
+      if (load_flag) begin
+        ecc_o.corrected     <= |load_corrected;
+        ecc_o.uncorrectable <= |load_uncorrectable;
+        ecc_o.ring_idx      <= '0;
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   // load beats reserved at AR issue and not yet in the buffer
@@ -416,7 +517,7 @@ module omp_dma_rd
 
   a_credit_balance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(credit_q) + int'(load_in_flight_q) + int'(load_buf_count) == LoadBufBeats);
+      int'(credit_q) + int'(load_in_flight_q) + int'(load_ram_count_q) == LoadBufBeats);
 
   a_reads_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reads_q <= reads_t'(MaxReads));
@@ -426,7 +527,24 @@ module omp_dma_rd
       load_reads_q <= load_reads_t'(MaxLoadBursts) && reads_t'(load_reads_q) <= reads_q);
 
   a_load_buffer_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hit[ClientLoad] |-> load_buf_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hit[ClientLoad] |-> load_ram_count_q != credit_t'(LoadBufBeats));
+
+  a_load_ram_read_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_ram_read |-> load_raddr_q != load_waddr_q
+      || load_ram_count_q == credit_t'(LoadBufBeats));
+
+  a_prefetch_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_read_pending_q |-> prefetch_ready);
+
+  a_load_ecc_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_valid_o |-> (ecc_o.corrected || ecc_o.uncorrectable) && ecc_o.ring_idx == '0);
+
+  a_load_double_bit_fails_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_pop && |load_uncorrectable |=> err_q[ClientLoad][1]);
 
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> |hit);

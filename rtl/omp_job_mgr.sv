@@ -73,7 +73,15 @@ module omp_job_mgr
     input  logic                    load_done_i,
     output logic             [31:0] scrub_interval_o,
     input  logic                    ecc_valid_i,
-    input  omp_ecc_flag_t           ecc_i
+    input  omp_ecc_flag_t           ecc_i,
+
+    // other ECC findings
+    input logic             ls_ecc_valid_i,
+    input omp_ecc_flag_t    ls_ecc_i,
+    input logic             dma_ecc_valid_i,
+    input omp_ecc_flag_t    dma_ecc_i,
+    input logic             scrub_event_valid_i,
+    input omp_scrub_event_t scrub_event_i
 );
 
   // REGISTER WIRES
@@ -91,6 +99,8 @@ module omp_job_mgr
   logic                        fetching;
   logic                        busy;
   logic                        kill_busy;
+  logic                        ls_ecc_fatal;
+  logic           [      31:0] ls_ecc_tag;
 
   // FETCH TO COMPLETER
   logic                        rec_valid;
@@ -120,6 +130,7 @@ module omp_job_mgr
   omp_jm_events_t              events;
 
   assign busy = fetching || (sq_head != cq_tail);
+  assign ls_ecc_fatal = ls_ecc_valid_i && ls_ecc_i.uncorrectable;
 
   always_comb begin
     events.completion     = completion;
@@ -138,36 +149,43 @@ module omp_job_mgr
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .apb_req_i       (apb_req_i),
-      .apb_rsp_o       (apb_rsp_o),
-      .irq_o           (irq_o),
-      .enable_o        (enable),
-      .sq_base_o       (sq_base),
-      .sq_tail_o       (sq_tail),
-      .cq_base_o       (cq_base),
-      .cq_head_o       (cq_head),
-      .watchdog_limit_o(watchdog_limit),
-      .abort_valid_o   (abort_valid),
-      .abort_idx_o     (abort_idx),
-      .tune_o          (tune_o),
-      .scrub_interval_o(scrub_interval_o),
-      .load_start_o    (load_start_o),
-      .load_abort_o    (load_abort_o),
-      .load_desc_o     (load_desc_o),
-      .load_status_i   (load_status_i),
-      .load_done_i     (load_done_i),
-      .slot_info_i     (slot_info_i),
-      .sq_head_i       (sq_head),
-      .cq_tail_i       (cq_tail),
-      .cq_sequence_i   (cq_sequence),
-      .busy_i          (busy),
-      .ecc_valid_i     (ecc_valid_i),
-      .ecc_i           (ecc_i),
-      .events_i        (events),
-      .log_valid_i     (log_valid),
-      .log_i           (log_entry)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .apb_req_i          (apb_req_i),
+      .apb_rsp_o          (apb_rsp_o),
+      .irq_o              (irq_o),
+      .enable_o           (enable),
+      .sq_base_o          (sq_base),
+      .sq_tail_o          (sq_tail),
+      .cq_base_o          (cq_base),
+      .cq_head_o          (cq_head),
+      .watchdog_limit_o   (watchdog_limit),
+      .abort_valid_o      (abort_valid),
+      .abort_idx_o        (abort_idx),
+      .tune_o             (tune_o),
+      .scrub_interval_o   (scrub_interval_o),
+      .load_start_o       (load_start_o),
+      .load_abort_o       (load_abort_o),
+      .load_desc_o        (load_desc_o),
+      .load_status_i      (load_status_i),
+      .load_done_i        (load_done_i),
+      .slot_info_i        (slot_info_i),
+      .sq_head_i          (sq_head),
+      .cq_tail_i          (cq_tail),
+      .cq_sequence_i      (cq_sequence),
+      .busy_i             (busy),
+      .ecc_valid_i        (ecc_valid_i),
+      .ecc_i              (ecc_i),
+      .ls_ecc_valid_i     (ls_ecc_valid_i),
+      .ls_ecc_i           (ls_ecc_i),
+      .ls_ecc_tag_i       (ls_ecc_tag),
+      .dma_ecc_valid_i    (dma_ecc_valid_i),
+      .dma_ecc_i          (dma_ecc_i),
+      .scrub_event_valid_i(scrub_event_valid_i),
+      .scrub_event_i      (scrub_event_i),
+      .events_i           (events),
+      .log_valid_i        (log_valid),
+      .log_i              (log_entry)
   );
 
   // SUBMISSION SIDE
@@ -209,6 +227,9 @@ module omp_job_mgr
       .kill_ring_idx_o   (kill_ring_idx_o),
       .kill_ack_i        (kill_ack_i),
       .kill_busy_o       (kill_busy),
+      .ls_ecc_fatal_i    (ls_ecc_fatal),
+      .ls_ecc_ring_idx_i (ls_ecc_i.ring_idx),
+      .ls_ecc_tag_o      (ls_ecc_tag),
       .slot_info_i       (slot_info_i),
       .load_start_i      (load_start_o),
       .load_slot_i       (load_desc_o.slot),
@@ -294,6 +315,12 @@ module omp_job_mgr
   a_desc_last_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_beat_valid_i && desc_beat_last_i |-> u_ring_fetch.beat_q == 2'd3);
+
+  a_ecc_flags_name_a_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!ls_ecc_valid_i || ls_ecc_i.corrected || ls_ecc_i.uncorrectable)
+      && (!dma_ecc_valid_i || dma_ecc_i.corrected || dma_ecc_i.uncorrectable)
+      && (!scrub_event_valid_i || scrub_event_i.corrected || scrub_event_i.uncorrectable));
 
   a_tail_not_past_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_tail != $past(

@@ -4,24 +4,26 @@ module omp_ls
 #(
     parameter omp_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   op_valid_i,
-    output logic                   op_ready_o,
-    input  omp_ls_op_t             op_i,
-    input  omp_tune_t              tune_i,
-    output logic                   pivot_valid_o,
-    output omp_pivot_t             pivot_o,
-    output logic                   bs_busy_o,
-    output logic                   bs_done_valid_o,
-    output ring_idx_t              bs_done_ring_idx_o,
-    input  logic                   kill_valid_i,
-    input  ring_idx_t              kill_ring_idx_i,
-    input  logic                   rd_set_i,
-    input  logic       [   KW-1:0] rd_index_i,
-    output logic       [AtomW-1:0] rd_atom_o,
-    output logic       [     63:0] rd_coef_o,
-    output logic       [     31:0] rd_energy_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      op_valid_i,
+    output logic                      op_ready_o,
+    input  omp_ls_op_t                op_i,
+    input  omp_tune_t                 tune_i,
+    output logic                      pivot_valid_o,
+    output omp_pivot_t                pivot_o,
+    output logic                      bs_busy_o,
+    output logic                      bs_done_valid_o,
+    output ring_idx_t                 bs_done_ring_idx_o,
+    input  logic                      kill_valid_i,
+    input  ring_idx_t                 kill_ring_idx_i,
+    input  logic                      rd_set_i,
+    input  logic          [   KW-1:0] rd_index_i,
+    output logic          [AtomW-1:0] rd_atom_o,
+    output logic          [     63:0] rd_coef_o,
+    output logic          [     31:0] rd_energy_o,
+    output logic                      ecc_valid_o,
+    output omp_ecc_flag_t             ecc_o
 );
 
   localparam int unsigned KMax = Cfg.k_max;
@@ -31,6 +33,8 @@ module omp_ls
   localparam int unsigned RDepth = KMax * (KMax + 1) / 2;
   localparam int unsigned RAddrW = $clog2(RDepth);
   localparam int unsigned TriW = 2 * KW;
+  localparam int unsigned CodeW = 39;
+  localparam int unsigned RWordW = 2 * CodeW;  // imaginary codeword above the real one
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [RAddrW-1:0] raddr_t;
@@ -204,27 +208,58 @@ module omp_ls
   end
 
   // R STORE
-  logic ram_en;
-  logic ram_we;
-  raddr_t ram_addr;
-  logic bs_ram_en;
-  raddr_t bs_ram_addr;
-  logic [63:0] ram_rdata;
+  // Each component is kept as its own SECDED codeword. The read data is decoded in the
+  // cycle it leaves the RAM, ahead of the operand registers of the solve.
+  logic                ram_en;
+  logic                ram_we;
+  raddr_t              ram_addr;
+  logic                bs_ram_en;
+  raddr_t              bs_ram_addr;
+  logic   [RWordW-1:0] ram_wdata;
+  logic   [RWordW-1:0] ram_rcode;
+  logic   [      63:0] ram_rdata;
+  logic   [       1:0] ram_use;  // components the solve takes from the read data
+  logic   [       1:0] ram_corrected;
+  logic   [       1:0] ram_uncorrectable;
 
   assign ram_en   = out_store_r || bs_ram_en;
   assign ram_we   = out_store_r;
   assign ram_addr = out_store_r ? out_side.r_addr : bs_ram_addr;
 
+  omp_secded_enc u_enc_re (
+      .data_i(cvt_re),
+      .code_o(ram_wdata[CodeW-1:0])
+  );
+
+  omp_secded_enc u_enc_im (
+      .data_i(cvt_im),
+      .code_o(ram_wdata[RWordW-1:CodeW])
+  );
+
   omp_ram_sp #(
       .Depth(RDepth),
-      .Width(64)
+      .Width(RWordW)
   ) u_r_store (
       .clk_i  (clk_i),
       .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i (ram_addr),
-      .wdata_i({cvt_im, cvt_re}),
-      .rdata_o(ram_rdata)
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rcode)
+  );
+
+  omp_secded_dec u_dec_re (
+      .code_i         (ram_rcode[CodeW-1:0]),
+      .data_o         (ram_rdata[31:0]),
+      .corrected_o    (ram_corrected[0]),
+      .uncorrectable_o(ram_uncorrectable[0])
+  );
+
+  omp_secded_dec u_dec_im (
+      .code_i         (ram_rcode[RWordW-1:CodeW]),
+      .data_o         (ram_rdata[63:32]),
+      .corrected_o    (ram_corrected[1]),
+      .uncorrectable_o(ram_uncorrectable[1])
   );
 
   // Z, ACCUMULATORS AND RECIPROCAL DIAGONAL
@@ -279,6 +314,7 @@ module omp_ls
       .ram_en_o    (bs_ram_en),
       .ram_addr_o  (bs_ram_addr),
       .ram_rdata_i (ram_rdata),
+      .ram_use_o   (ram_use),
       .acc_rd_idx_o(acc_rd_idx),
       .acc_rdata_i (z_q[acc_rd_idx]),
       .inv_rdata_i (inv_q[acc_rd_idx]),
@@ -361,6 +397,29 @@ module omp_ls
 
   assign bs_busy_o = bs_pending_q;
 
+  // R STORE ECC FLAGS
+  // Only the component that the solve takes is flagged, so a word is reported once for
+  // every time it is used. The ring index is the solve's own.
+  logic ram_flag_corrected;
+  logic ram_flag_uncorrectable;
+
+  assign ram_flag_corrected     = |(ram_use & ram_corrected);
+  assign ram_flag_uncorrectable = |(ram_use & ram_uncorrectable);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_valid_o <= 1'b0;
+      ecc_o       <= '0;
+    end else begin
+      ecc_valid_o <= ram_flag_corrected || ram_flag_uncorrectable;
+      if (ram_flag_corrected || ram_flag_uncorrectable) begin
+        ecc_o.corrected     <= ram_flag_corrected;
+        ecc_o.uncorrectable <= ram_flag_uncorrectable;
+        ecc_o.ring_idx      <= solve_ring_q;
+      end
+    end
+  end
+
   // Only the pivot threshold is used, and result indices stop at K_MAX.
   logic unused_inputs;
   assign unused_inputs = ^{tune_i.reject_limit, tune_i.stall_ratio, rd_index_i};
@@ -408,6 +467,21 @@ module omp_ls
       engine_busy |-> !out_store_r && !out_store_z && !out_pivot);
   a_done_when_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_done |-> bs_pending_q);
+  a_ecc_flag_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_valid_o |-> ecc_o.corrected != ecc_o.uncorrectable);
+  a_ecc_flag_during_solve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_valid_o |-> $past(
+      bs_pending_q
+  ) && $past(
+      solve_ring_q
+  ) == ecc_o.ring_idx);
+  a_ecc_use_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_use != '0 |-> $past(
+      bs_ram_en
+  ) && !$past(
+      ram_we
+  ));
 `endif
 
 endmodule

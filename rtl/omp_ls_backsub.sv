@@ -18,6 +18,7 @@ module omp_ls_backsub
     output logic              ram_en_o,
     output logic [RAddrW-1:0] ram_addr_o,
     input  logic [      63:0] ram_rdata_i,   // R(i, k), real part in bits 31:0
+    output logic [       1:0] ram_use_o,     // parts of ram_rdata_i in use, real in bit 0
     // accumulators (z) and reciprocal diagonal, read combinationally
     output logic [  IdxW-1:0] acc_rd_idx_o,
     input  logic [      63:0] acc_rdata_i,
@@ -214,6 +215,10 @@ module omp_ls_backsub
 
   assign acc_rd_idx_o = rd_tag_q.idx;
 
+  // The first step of a row takes the real part of R(i, k) and the second the imaginary part.
+  assign ram_use_o[0] = rd_valid_q && rd_tag_q.kind == OpStep1;
+  assign ram_use_o[1] = rd_valid_q && rd_tag_q.kind == OpStep2;
+
   logic [31:0] r_re;
   logic [31:0] r_im;
   logic [31:0] acc_re;
@@ -327,6 +332,8 @@ module omp_ls_backsub
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StIdle);
   a_support_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> 32'(support_i) <= KMax);
+  a_ram_use_one_part :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ram_use_o));
   a_done_ends_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !busy_o);
 `endif

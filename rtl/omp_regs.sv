@@ -43,14 +43,24 @@ module omp_regs
     input logic             busy_i,
 
     // events
-    input logic           ecc_valid_i,
+    input logic                    ecc_valid_i,
     // the ECC counters do not need the ring index
     /* verilator lint_off UNUSEDSIGNAL */
-    input omp_ecc_flag_t  ecc_i,
+    input omp_ecc_flag_t           ecc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input omp_jm_events_t events_i,
-    input logic           log_valid_i,
-    input omp_log_entry_t log_i
+    input logic                    ls_ecc_valid_i,
+    input omp_ecc_flag_t           ls_ecc_i,
+    input logic             [31:0] ls_ecc_tag_i,
+    input logic                    dma_ecc_valid_i,
+    // the load buffer has no ring index
+    /* verilator lint_off UNUSEDSIGNAL */
+    input omp_ecc_flag_t           dma_ecc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    scrub_event_valid_i,
+    input omp_scrub_event_t        scrub_event_i,
+    input omp_jm_events_t          events_i,
+    input logic                    log_valid_i,
+    input omp_log_entry_t          log_i
 );
 
   // REGISTER MAP
@@ -123,6 +133,14 @@ module omp_regs
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogCountW = $clog2(LogDepth + 1);
 
+  // entries waiting beside the completer's, in push order
+  localparam int unsigned SideLoad = 0;
+  localparam int unsigned SideScrub = 1;
+  localparam int unsigned SideDma = 2;
+  localparam int unsigned SideLs = 3;
+  localparam int unsigned NumSide = 4;
+  localparam logic [7:0] CodeEcc = 8'(StatusEccUncorrectable);
+
   // COUNTERS
   typedef enum int unsigned {
     CntJobs          = 0,
@@ -190,8 +208,9 @@ module omp_regs
   logic           [         31:0] scrub_interval_q;
   logic           [         31:0] counter_q         [NumCounters];
   logic           [         15:0] log_lost_q;
-  logic                           dict_log_valid_q;
-  omp_log_entry_t                 dict_log_q;
+  logic           [  NumSide-1:0] side_valid_q;
+  omp_log_entry_t                 side_q            [    NumSide];
+  logic                           load_ecc_q;
   logic           [         31:0] rdata_q;
   logic                           slverr_q;
   logic                           write_ok_q;
@@ -206,11 +225,34 @@ module omp_regs
   omp_log_entry_t                 log_head;
   logic           [LogCountW-1:0] log_count;
 
-  // The completer has priority, and a failed load waits one entry deep behind it. An entry
-  // that meets a full log is dropped and counted.
-  assign log_push       = log_valid_i || dict_log_valid_q;
-  assign log_store      = log_push && log_in_ready;
-  assign log_push_entry = log_valid_i ? log_i : dict_log_q;
+  // The completer has priority. Entries from a failed load, the scrubber, the load buffer
+  // and the R store wait one deep each behind it and are pushed in that order. An entry
+  // that meets a full log, or a full waiting place, is dropped and counted as lost.
+  logic           [  NumSide-1:0] side_take;
+
+  always_comb begin
+    side_take = '0;
+    if (!log_valid_i) begin
+      for (int i = NumSide - 1; i >= 0; i--) begin
+        if (side_valid_q[i]) begin
+          side_take    = '0;
+          side_take[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    log_push_entry = log_i;
+    for (int i = 0; i < NumSide; i++) begin
+      if (side_take[i]) begin
+        log_push_entry = side_q[i];
+      end
+    end
+  end
+
+  assign log_push  = log_valid_i || (side_valid_q != '0);
+  assign log_store = log_push && log_in_ready;
 
   omp_fifo #(
       .Depth(LogDepth),
@@ -464,22 +506,79 @@ module omp_regs
     end
   end
 
-  // FAILED LOAD LOG ENTRY
+  // SIDE LOG ENTRIES
+  logic           [NumSide-1:0] side_event;
+  omp_log_entry_t               side_new     [NumSide];
+  logic           [NumSide-1:0] side_drop;
+  logic                         scrub_double;
+  logic                         dma_double;
+  logic                         ls_double;
+
+  assign scrub_double = scrub_event_valid_i && scrub_event_i.uncorrectable;
+  assign dma_double   = dma_ecc_valid_i && dma_ecc_i.uncorrectable;
+  assign ls_double    = ls_ecc_valid_i && ls_ecc_i.uncorrectable;
+
+  always_comb begin
+    side_event[SideLoad] = load_failed;
+    side_new[SideLoad] = '0;
+    side_new[SideLoad].code = 8'(load_status_i);
+    side_new[SideLoad].source = LogSourceDict;
+    side_new[SideLoad].info = load_desc_q.dict_id;
+    side_new[SideLoad].detail = {31'd0, load_desc_q.slot};
+
+    side_event[SideScrub] = scrub_double;
+    side_new[SideScrub] = '0;
+    side_new[SideScrub].code = CodeEcc;
+    side_new[SideScrub].source = LogSourceDict;
+    side_new[SideScrub].info = slot_info_i[scrub_event_i.slot].dict_id;
+    side_new[SideScrub].detail = {
+      scrub_event_i.address, 7'd0, scrub_event_i.bank, scrub_event_i.slot
+    };
+
+    side_event[SideDma] = dma_double;
+    side_new[SideDma] = '0;
+    side_new[SideDma].code = CodeEcc;
+    side_new[SideDma].source = LogSourceDict;
+    side_new[SideDma].info = load_desc_q.dict_id;
+    side_new[SideDma].detail = {31'd0, load_desc_q.slot};
+
+    side_event[SideLs] = ls_double;
+    side_new[SideLs] = '0;
+    side_new[SideLs].code = CodeEcc;
+    side_new[SideLs].source = LogSourceJob;
+    side_new[SideLs].ring_idx = ls_ecc_i.ring_idx;
+    side_new[SideLs].info = ls_ecc_tag_i;
+  end
+
+  assign side_drop = side_event & side_valid_q & ~side_take;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dict_log_valid_q <= 1'b0;
-      dict_log_q       <= '0;
-    end else begin
-      if (load_failed) begin
-        dict_log_valid_q    <= 1'b1;
-        dict_log_q.code     <= 8'(load_status_i);
-        dict_log_q.ring_idx <= '0;
-        dict_log_q.source   <= LogSourceDict;
-        dict_log_q.info     <= load_desc_q.dict_id;
-        dict_log_q.detail   <= {31'd0, load_desc_q.slot};
-      end else if (!log_valid_i) begin
-        dict_log_valid_q <= 1'b0;
+      side_valid_q <= '0;
+      for (int i = 0; i < NumSide; i++) begin
+        side_q[i] <= '0;
       end
+    end else begin
+      for (int i = 0; i < NumSide; i++) begin
+        if (side_event[i] && !side_drop[i]) begin
+          side_valid_q[i] <= 1'b1;
+          side_q[i]       <= side_new[i];
+        end else if (side_take[i]) begin
+          side_valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A load that fails only because of a double-bit error in the load buffer is an ECC
+  // fault, so it is not counted as an AXI error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_ecc_q <= 1'b0;
+    end else if (load_start_q) begin
+      load_ecc_q <= 1'b0;
+    end else if (dma_double) begin
+      load_ecc_q <= 1'b1;
     end
   end
 
@@ -490,7 +589,7 @@ module omp_regs
   always_comb begin
     irq_set                = '0;
     irq_set[IrqCompletion] = events_i.completion;
-    irq_set[IrqError]      = log_push;
+    irq_set[IrqError]      = log_push || (side_event != '0);
     irq_set[IrqLoadDone]   = load_done_i;
     irq_clear              = (write && (offset == RegIrqStatus)) ? wdata[IrqW-1:0] : '0;
   end
@@ -511,10 +610,14 @@ module omp_regs
   always_comb begin
     increment[CntJobs] = increment_t'(events_i.completion);
     increment[CntJobErrors] = increment_t'(events_i.job_error);
-    increment[CntEccCorrected] = increment_t'(ecc_valid_i && ecc_i.corrected);
-    increment[CntEccFatal] = increment_t'(ecc_valid_i && ecc_i.uncorrectable);
+    increment[CntEccCorrected] = increment_t'(ecc_valid_i && ecc_i.corrected)
+        + increment_t'(ls_ecc_valid_i && ls_ecc_i.corrected)
+        + increment_t'(dma_ecc_valid_i && dma_ecc_i.corrected)
+        + increment_t'(scrub_event_valid_i && scrub_event_i.corrected);
+    increment[CntEccFatal] = increment_t'(ecc_valid_i && ecc_i.uncorrectable)
+        + increment_t'(ls_double) + increment_t'(dma_double) + increment_t'(scrub_double);
     increment[CntAxiErrors]     = increment_t'(events_i.axi_errors)
-        + increment_t'(load_done_i && (load_status_i == LoadReadError));
+        + increment_t'(load_done_i && (load_status_i == LoadReadError) && !load_ecc_q);
     increment[CntWatchdog] = increment_t'(events_i.watchdogs);
     increment[CntAborts] = increment_t'(events_i.abort_kill);
     increment[CntAbortsIgnored] = increment_t'(events_i.abort_ignored);
@@ -522,6 +625,16 @@ module omp_regs
     increment[CntLoadFails] = increment_t'(load_failed);
     increment[CntCompletionErr] = increment_t'(events_i.completion_err);
   end
+
+  logic [2:0] lost_increment;
+
+  assign lost_increment = 3'(log_push && !log_in_ready) + 3'($countones(side_drop));
+
+  function automatic logic [15:0] sat_lost(logic [15:0] value, logic [2:0] lost);
+    logic [16:0] sum;
+    sum = {1'b0, value} + 17'(lost);
+    return sum[16] ? '1 : sum[15:0];
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -535,9 +648,7 @@ module omp_regs
           counter_q[i] <= sat_add(counter_q[i], increment[i]);
         end
       end
-      if (log_push && !log_in_ready && (log_lost_q != '1)) begin
-        log_lost_q <= log_lost_q + 1'b1;
-      end
+      log_lost_q <= sat_lost(log_lost_q, lost_increment);
     end
   end
 
@@ -587,9 +698,24 @@ module omp_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_ptr_t'(cq_tail_i - cq_head_q) <= ring_ptr_t'(RingSpan));
 
-  a_dict_log_not_overrun :
+  a_load_log_not_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_failed |-> !side_drop[SideLoad]);
+
+  a_side_take_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      side_take
+  ) && ((side_take & ~side_valid_q) == '0));
+
+  a_side_waits_for_completer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_valid_i |-> side_take == '0);
+
+  a_ecc_fatal_sets_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dict_log_valid_q && log_valid_i |-> !load_failed);
+      scrub_double || dma_double || ls_double |=> irq_status_q[IrqError]);
+
+  a_ecc_fatal_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_double || dma_double || ls_double |=> counter_q[CntEccFatal] != '0);
 
   a_start_not_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_start_q |-> !$past(load_running_q));

@@ -49,6 +49,11 @@ module omp_ring_fetch
     input  logic      kill_ack_i,
     output logic      kill_busy_o,
 
+    // LS unit double-bit errors
+    input  logic             ls_ecc_fatal_i,
+    input  ring_idx_t        ls_ecc_ring_idx_i,
+    output logic      [31:0] ls_ecc_tag_o,
+
     // dictionary slots
     input  omp_slot_info_t [1:0] slot_info_i,
     input  logic                 load_start_i,
@@ -109,6 +114,7 @@ module omp_ring_fetch
   logic                kill_sent_q                                       [      Places];
   logic                rset_q                                            [      Places];
   logic         [31:0] watchdog_q                                        [      Places];
+  logic                ecc_fatal_q                                       [      Places];
   logic                oldest_q;
 
   // SHARED STATE
@@ -262,6 +268,8 @@ module omp_ring_fetch
   logic               retire         [Places];
   omp_status_e        retire_status  [Places];
   logic        [31:0] retire_tag     [Places];
+  logic               ls_hit         [Places];
+  logic               ecc_fatal      [Places];
   logic               buffer_release;
 
   assign handshake = job_valid_q && job_ready_i;
@@ -317,6 +325,12 @@ module omp_ring_fetch
       end else begin
         kill_now[p] = KillNone;
       end
+
+      // A double-bit error in the R store, read during the job's own back substitution,
+      // decides the status unless a kill came first.
+      ls_hit[p] = ls_ecc_fatal_i && accepted[p] && (ring_idx_q[p] == ls_ecc_ring_idx_i)
+          && (kill_q[p] == KillNone);
+      ecc_fatal[p] = ecc_fatal_q[p] || ls_hit[p];
 
       retire[p] = err_retire[p] || ((kill_now[p] != KillNone) && reads_quiet[p]);
       retire_status[p] = (kill_now[p] != KillNone) ? kill_status(kill_now[p]) : err_status[p];
@@ -395,6 +409,7 @@ module omp_ring_fetch
         kill_sent_q[p] <= 1'b0;
         rset_q[p]      <= 1'b0;
         watchdog_q[p]  <= '0;
+        ecc_fatal_q[p] <= 1'b0;
       end
       oldest_q <= 1'b0;
     end else begin
@@ -452,7 +467,12 @@ module omp_ring_fetch
           endcase
         end
 
+        if (ls_hit[p]) begin
+          ecc_fatal_q[p] <= 1'b1;
+        end
+
         if (stage_q[p] == PlaceFree && alloc && (free_place == 1'(p))) begin
+          ecc_fatal_q[p] <= 1'b0;
           stage_q[p]     <= PlaceFetch;
           ring_idx_q[p]  <= sq_head_q[RingIdxW-1:0];
           kill_q[p]      <= KillNone;
@@ -647,19 +667,23 @@ module omp_ring_fetch
         rec_q.rset        <= rset_q[done_from];
         rec_q.watchdog    <= watchdog_q[done_from];
         rec_q.slot_use    <= desc_q[done_from].slot ? 2'b10 : 2'b01;
-        // a killed job reports no result
+        // A killed job reports no result. An R store double-bit error that came before the
+        // kill, or that finds the job still OK, decides the status.
         if (kill_q[done_from] != KillNone) begin
-          rec_q.status     <= kill_status(kill_q[done_from]);
-          rec_q.stop       <= StopNone;
-          rec_q.support    <= '0;
+          rec_q.status <= ecc_fatal[done_from] ? StatusEccUncorrectable : kill_status(
+              kill_q[done_from]
+          );
+          rec_q.stop <= StopNone;
+          rec_q.support <= '0;
           rec_q.iterations <= '0;
-          rec_q.rejects    <= '0;
+          rec_q.rejects <= '0;
         end else begin
-          rec_q.status     <= done_i.status;
-          rec_q.stop       <= done_i.stop;
-          rec_q.support    <= done_i.support;
+          rec_q.status     <= (done_i.status == StatusOk && ecc_fatal[done_from])
+              ? StatusEccUncorrectable : done_i.status;
+          rec_q.stop <= done_i.stop;
+          rec_q.support <= done_i.support;
           rec_q.iterations <= done_i.iterations;
-          rec_q.rejects    <= done_i.rejects;
+          rec_q.rejects <= done_i.rejects;
         end
       end else if (rec_pop_i) begin
         rec_valid_q <= 1'b0;
@@ -723,6 +747,19 @@ module omp_ring_fetch
   assign abort_kill_o = any_abort_hit;
   assign abort_ignored_o = abort_valid_i && !any_abort_hit;
   assign rejects_o = done_take ? done_i.rejects : '0;
+
+  // TAG OF THE JOB NAMED BY AN LS FLAG
+  always_comb begin
+    ls_ecc_tag_o = '0;
+    for (int p = 0; p < Places; p++) begin
+      if (accepted[p] && (ring_idx_q[p] == ls_ecc_ring_idx_i)) begin
+        ls_ecc_tag_o = desc_q[p].tag;
+      end
+    end
+    if (rec_valid_q && (rec_q.ring_idx == ls_ecc_ring_idx_i)) begin
+      ls_ecc_tag_o = rec_q.tag;
+    end
+  end
 
   // OUTPUTS
   assign sq_head_o = sq_head_q;
@@ -818,6 +855,16 @@ module omp_ring_fetch
   a_admitted_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_ptr_t'(sq_head_q - cq_head_i) <= ring_ptr_t'(RingSpan));
+
+  // the LS unit reads R during the named job's back substitution, before its done
+  a_ls_ecc_names_running_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ls_ecc_fatal_i |-> (accepted[0] && (ring_idx_q[0] == ls_ecc_ring_idx_i))
+      || (accepted[1] && (ring_idx_q[1] == ls_ecc_ring_idx_i)));
+
+  a_ls_ecc_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_take && ecc_fatal[done_from] |=> rec_q.status != StatusOk);
 
   a_set_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -98,6 +98,12 @@ module omp_top
   omp_load_status_e     load_status;
   logic                 load_done;
   logic [31:0]          scrub_interval;
+  logic                 scrub_event_valid;
+  omp_scrub_event_t     scrub_event;
+  logic                 dma_ecc_valid;
+  omp_ecc_flag_t        dma_ecc;
+  logic                 ls_ecc_valid;
+  omp_ecc_flag_t        ls_ecc;
 
   // DICTIONARY READ PATH
   logic                      dict_rd_valid;
@@ -198,7 +204,13 @@ module omp_top
       .load_done_i       (load_done),
       .scrub_interval_o  (scrub_interval),
       .ecc_valid_i       (dict_ecc_valid),
-      .ecc_i             (dict_ecc)
+      .ecc_i             (dict_ecc),
+      .ls_ecc_valid_i    (ls_ecc_valid),
+      .ls_ecc_i          (ls_ecc),
+      .dma_ecc_valid_i   (dma_ecc_valid),
+      .dma_ecc_i         (dma_ecc),
+      .scrub_event_valid_i(scrub_event_valid),
+      .scrub_event_i     (scrub_event)
   );
 
   // DMA
@@ -245,7 +257,9 @@ module omp_top
       .wr_strb_i         (wr_strb),
       .wr_last_i         (wr_last),
       .wr_done_valid_o   (wr_done_valid),
-      .wr_done_resp_o    (wr_done_resp)
+      .wr_done_resp_o    (wr_done_resp),
+      .ecc_valid_o       (dma_ecc_valid),
+      .ecc_o             (dma_ecc)
   );
 
   // DICTIONARY STORE
@@ -268,6 +282,8 @@ module omp_top
       .slot_info_o      (slot_info),
       .slot_in_use_i    (slot_in_use),
       .scrub_interval_i (scrub_interval),
+      .scrub_event_valid_o(scrub_event_valid),
+      .scrub_event_o    (scrub_event),
       .dma_req_valid_o  (load_req_valid),
       .dma_req_ready_i  (load_req_ready),
       .dma_req_o        (load_req),
@@ -392,7 +408,9 @@ module omp_top
       .rd_index_i        (res_rd_index),
       .rd_atom_o         (res_rd_atom),
       .rd_coef_o         (res_rd_coef),
-      .rd_energy_o       (res_rd_energy)
+      .rd_energy_o       (res_rd_energy),
+      .ecc_valid_o       (ls_ecc_valid),
+      .ecc_o             (ls_ecc)
   );
 
 endmodule

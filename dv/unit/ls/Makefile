@@ -13,6 +13,8 @@ FP32_SRCS := $(PKG) \
 	$(ROOT)/rtl/omp_fp32_rsqrt.sv
 LS_SRCS := $(FP32_SRCS) \
 	$(ROOT)/rtl/omp_ram_sp.sv \
+	$(ROOT)/rtl/omp_secded_enc.sv \
+	$(ROOT)/rtl/omp_secded_dec.sv \
 	$(ROOT)/rtl/omp_ls_backsub.sv \
 	$(ROOT)/rtl/omp_ls.sv
 

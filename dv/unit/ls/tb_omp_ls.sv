@@ -18,22 +18,24 @@ module tb_omp_ls #(
   end
 
   // DEVICE UNDER TEST
-  logic                   op_valid;
-  logic                   op_ready;
-  omp_ls_op_t             op;
-  omp_tune_t              tune;
-  logic                   pivot_valid;
-  omp_pivot_t             pivot;
-  logic                   bs_busy;
-  logic                   bs_done_valid;
-  ring_idx_t              bs_done_ring_idx;
-  logic                   kill_valid;
-  ring_idx_t              kill_ring_idx;
-  logic                   rd_set;
-  logic       [   KW-1:0] rd_index;
-  logic       [AtomW-1:0] rd_atom;
-  logic       [     63:0] rd_coef;
-  logic       [     31:0] rd_energy;
+  logic                      op_valid;
+  logic                      op_ready;
+  omp_ls_op_t                op;
+  omp_tune_t                 tune;
+  logic                      pivot_valid;
+  omp_pivot_t                pivot;
+  logic                      bs_busy;
+  logic                      bs_done_valid;
+  ring_idx_t                 bs_done_ring_idx;
+  logic                      kill_valid;
+  ring_idx_t                 kill_ring_idx;
+  logic                      rd_set;
+  logic          [   KW-1:0] rd_index;
+  logic          [AtomW-1:0] rd_atom;
+  logic          [     63:0] rd_coef;
+  logic          [     31:0] rd_energy;
+  logic                      ecc_valid;
+  omp_ecc_flag_t             ecc;
 
   omp_ls #(
       .Cfg(Cfg)
@@ -55,7 +57,9 @@ module tb_omp_ls #(
       .rd_index_i        (rd_index),
       .rd_atom_o         (rd_atom),
       .rd_coef_o         (rd_coef),
-      .rd_energy_o       (rd_energy)
+      .rd_energy_o       (rd_energy),
+      .ecc_valid_o       (ecc_valid),
+      .ecc_o             (ecc)
   );
 
   int passed;
@@ -71,14 +75,15 @@ module tb_omp_ls #(
   endfunction
 
   // MONITORS
-  longint     cycle;
-  longint     solve_start;
-  longint     pivot_start;
-  longint     pivot_cycles[2];  // by accept
-  int         done_count;
-  ring_idx_t  done_ring   [$];
-  int         pivot_count;
-  omp_pivot_t pivot_seen;
+  longint        cycle;
+  longint        solve_start;
+  longint        pivot_start;
+  longint        pivot_cycles[2];  // by accept
+  int            done_count;
+  ring_idx_t     done_ring   [$];
+  int            pivot_count;
+  omp_pivot_t    pivot_seen;
+  omp_ecc_flag_t ecc_seen    [$];
 
   always @(posedge clk) begin
     cycle++;
@@ -92,6 +97,9 @@ module tb_omp_ls #(
       done_count++;
       done_ring.push_back(bs_done_ring_idx);
       $display("ring index %0d: solve took %0d cycles", bs_done_ring_idx, cycle - solve_start);
+    end
+    if (rst_n && ecc_valid) begin
+      ecc_seen.push_back(ecc);
     end
     if (rst_n && pivot_valid) begin
       pivot_count++;
@@ -154,8 +162,77 @@ module tb_omp_ls #(
     end
   endtask
 
+  // FAULT INJECTION
+  // Before every solve with an off-diagonal R entry, one or two bits of one component's
+  // codeword are flipped in the RAM array, and restored once the solve is done.
+  typedef enum int {
+    InjectNone   = 0,
+    InjectSingle = 1,
+    InjectDouble = 2
+  } inject_e;
+
+  localparam int unsigned CodeW = 39;
+
+  int          inject_addr;
+  logic [77:0] inject_mask;
+  bit          inject_armed;
+  bit          solve_killed;
+  int          solves_injected;
+
+  function automatic logic [77:0] fault_mask(inject_e mode, bit imaginary);
+    int first;
+    int second;
+    logic [CodeW-1:0] word;
+    first  = $urandom_range(CodeW - 1);
+    second = (first + $urandom_range(1, CodeW - 1)) % CodeW;
+    word   = CodeW'(1) << first;
+    if (mode == InjectDouble) word |= CodeW'(1) << second;
+    return imaginary ? {word, CodeW'(0)} : {CodeW'(0), word};
+  endfunction
+
+  task automatic inject_before_solve(inject_e mode, int support);
+    int col;
+    int row;
+    inject_armed = 1'b0;
+    solve_killed = 1'b0;
+    ecc_seen.delete();
+    if (mode == InjectNone || support < 2) return;
+    // let the last R write of the job reach the RAM
+    repeat (CvtLatency + 2) @(negedge clk);
+    col = $urandom_range(1, support - 1);
+    row = $urandom_range(col - 1);
+    inject_addr = col * (col + 1) / 2 + row;
+    inject_mask = fault_mask(mode, 1'($urandom_range(1)));
+    u_dut.u_r_store.mem[inject_addr] = u_dut.u_r_store.mem[inject_addr] ^ inject_mask;
+    inject_armed = 1'b1;
+    solves_injected++;
+  endtask
+
+  // A solve reads each off-diagonal component once, so an injected word gives exactly one
+  // flag, unless a kill stopped the solve before it got there.
+  task automatic check_after_solve(inject_e mode, ring_idx_t ring);
+    int expected;
+    repeat (3) @(negedge clk);
+    expected = inject_armed ? 1 : 0;
+    if (solve_killed) begin
+      check("ecc flags of a killed solve", 64'(ecc_seen.size() <= expected), 64'(1));
+    end else begin
+      check("ecc flag count", 64'(ecc_seen.size()), 64'(expected));
+    end
+    foreach (ecc_seen[i]) begin
+      check("ecc ring index", 64'(ecc_seen[i].ring_idx), 64'(ring));
+      check("ecc corrected", 64'(ecc_seen[i].corrected), 64'(mode == InjectSingle));
+      check("ecc uncorrectable", 64'(ecc_seen[i].uncorrectable), 64'(mode == InjectDouble));
+    end
+    if (inject_armed) begin
+      u_dut.u_r_store.mem[inject_addr] = u_dut.u_r_store.mem[inject_addr] ^ inject_mask;
+    end
+    inject_armed = 1'b0;
+    ecc_seen.delete();
+  endtask
+
   // CASE FILE
-  task automatic run_cases(string path);
+  task automatic run_cases(string path, inject_e mode);
     int fd;
     int code;
     int n;
@@ -236,6 +313,7 @@ module tb_omp_ls #(
           next.rset = set[0];
           next.support = KW'(support);
           next.energy = word0;
+          inject_before_solve(mode, int'(support));
           send(next);
         end
         5: begin
@@ -246,16 +324,21 @@ module tb_omp_ls #(
           @(negedge clk);
           kill_valid = 1'b0;
           kill_ring_idx = '0;
+          solve_killed = 1'b1;
         end
         0: begin
           n = $fscanf(fd, "%h\n", ring);
           wait_done(ring);
+          check_after_solve(mode, ring);
         end
         6: begin
           n = $fscanf(fd, "%h %h %h %h %h\n", set, col, atom, word0, word1);
           read_entry(set[0], int'(col), got_atom, got_coef, got_energy);
           check($sformatf("atom %0d.%0d", set, col), 64'(got_atom), 64'(atom));
-          check($sformatf("x %0d.%0d", set, col), got_coef, {word1, word0});
+          // a double-bit error leaves the coefficients undefined
+          if (mode != InjectDouble) begin
+            check($sformatf("x %0d.%0d", set, col), got_coef, {word1, word0});
+          end
         end
         7: begin
           n = $fscanf(fd, "%h %h\n", set, word0);
@@ -294,9 +377,22 @@ module tb_omp_ls #(
     check("op_ready in reset", 64'(op_ready), 64'(0));
     rst_n = 1'b1;
 
-    run_cases(path);
+    solves_injected = 0;
+    inject_armed = 1'b0;
+    run_cases(path, InjectNone);
     repeat (10) @(negedge clk);
     check("stray bs_done", 64'(done_ring.size()), 64'(0));
+
+    // The same cases again with single-bit faults must give identical results, and with
+    // double-bit faults must flag the solving job.
+    run_cases(path, InjectSingle);
+    $display("single-bit faults injected into %0d solves", solves_injected);
+    solves_injected = 0;
+    run_cases(path, InjectDouble);
+    $display("double-bit faults injected into %0d solves", solves_injected);
+    repeat (10) @(negedge clk);
+    check("stray bs_done", 64'(done_ring.size()), 64'(0));
+    check("stray ecc flag", 64'(ecc_seen.size()), 64'(0));
 
     $display("pivot latency %0d cycles on accept, %0d on reject", pivot_cycles[1], pivot_cycles[0]);
     $display("%0d passed, %0d failed", passed, failed);

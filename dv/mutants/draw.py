@@ -35,8 +35,8 @@ QUOTA = {"job_mgr": 5, "seq": 5, "orth": 4, "ls": 4, "corr_array": 4, "dict_stor
 
 # test that must catch a mutant of each unit
 TESTS = {
-    "corr_array": "unit:corr_array",
-    "ls": "unit:ls",
+    "corr_array": "unit:corr_array:1",
+    "ls": "unit:ls:3",
 }
 DEFAULT_TEST = "top:1:random"
 
@@ -83,8 +83,10 @@ def candidate_lines(path):
             if stripped.startswith("`endif"):
                 in_assert = False
             continue
+        # loop bounds only break elaboration, and a flipped reset test kills every run
         if not stripped or stripped.startswith(("logic", "localparam", "parameter", "typedef",
-                                                "input", "output", "genvar", "import", "`")):
+                                                "input", "output", "genvar", "import", "`",
+                                                "for ", "for(")) or "rst_ni" in stripped:
             continue
         if "<=" in stripped and stripped.index("<=") < 40 and "if" not in stripped.split("<=")[0]:
             # nonblocking assignment: mutate only the right-hand side
@@ -129,7 +131,8 @@ def main():
 
     existing = []
     if os.path.exists(TABLE):
-        existing = [l for l in open(TABLE).read().split("\n")[1:] if l.strip()]
+        existing = [l for l in open(TABLE).read().split("\n")
+                    if l.strip() and not l.startswith(("#", "id\t"))]
     next_id = len(existing) + 1
     rows = []
     for unit in args.units:
@@ -140,7 +143,7 @@ def main():
                 pool += [(name,) + c for c in candidate_lines(path)]
         control = [c for c in pool if c[5]]
         data = [c for c in pool if not c[5]]
-        want_control = QUOTA[unit] // 2 + (QUOTA[unit] % 2 if unit in ("job_mgr", "seq") else 0)
+        want_control = QUOTA[unit] // 2 + (QUOTA[unit] % 2 if unit == "job_mgr" else 0)
         picks = shuf(control, want_control, args.seed + unit + "control")
         picks += shuf(data, QUOTA[unit] - len(picks), args.seed + unit + "data")
         for name, number, old, new, op, is_control in picks:
@@ -148,9 +151,11 @@ def main():
                                    "control" if is_control else "data", op, old.strip(),
                                    new.strip(), TESTS.get(unit, DEFAULT_TEST)]))
             next_id += 1
+    note = ("# Deliberate test bugs. make mutants applies each row to a copy of the tree and "
+            "runs its test; none is ever applied to the product.")
     header = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest"
     with open(TABLE, "w") as table:
-        table.write("\n".join([header] + existing + rows) + "\n")
+        table.write("\n".join([note, header] + existing + rows) + "\n")
     print(f"{len(rows)} rows added to {os.path.relpath(TABLE, ROOT)}")
     return 0
 

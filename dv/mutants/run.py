@@ -20,7 +20,7 @@ WORK = os.path.join(ROOT, "build", "mutants")
 def read_tsv(path):
     if not os.path.exists(path):
         return []
-    lines = [l for l in open(path).read().split("\n") if l.strip()]
+    lines = [l for l in open(path).read().split("\n") if l.strip() and not l.startswith("#")]
     header = lines[0].split("\t")
     return [dict(zip(header, l.split("\t"))) for l in lines[1:]]
 
@@ -50,8 +50,10 @@ def make_copy(row):
 def run_test(tree, test, timeout):
     kind, _, rest = test.partition(":")
     if kind == "unit":
-        command = ["make", "-C", os.path.join(tree, "dv", "unit", rest), "test", f"ROOT={tree}",
-                   f"BUILD_DIR={tree}/build/unit_{rest}"]
+        # unit:<bench>:<build> runs the bench's test on that build with seed 1
+        bench, _, unit_build = rest.partition(":")
+        command = ["make", "-C", os.path.join(tree, "dv", "unit", bench), "test", f"ROOT={tree}",
+                   f"BUILD_DIR={tree}/build/unit_{bench}", f"BUILDS={unit_build}", "SEEDS=1"]
         build = None
     else:
         build, test_name = rest.split(":")

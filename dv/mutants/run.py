@@ -7,6 +7,7 @@ waived in dv/mutants/waivers.tsv make the run fail.
 """
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -69,9 +70,12 @@ def run_test(tree, test, timeout):
                                 cwd=tree)
     except subprocess.TimeoutExpired:
         return "timeout"
-    if kind == "unit" and result.returncode != 0 and "Error" in open(log.name).read() \
-            and "passed" not in open(log.name).read():
-        return "build-error"
+    log.close()
+    if kind == "unit" and result.returncode != 0:
+        # Verilator's own errors carry a column, the simulation's do not
+        text = open(log.name).read()
+        if re.search(r"^%Error: \S+:\d+:\d+:", text, re.M) or "Exiting due to" in text:
+            return "build-error"
     return "killed" if result.returncode != 0 else "survived"
 
 

@@ -31,5 +31,6 @@ test: build
 build: $(BINS)
 
 $(BUILD_DIR)/tb_build%/Vomp_corr_array_tb: $(RTL_SRCS) $(TB_SRCS)
+	mkdir -p $(BUILD_DIR)
 	verilator $(VERILATOR_FLAGS) -GBuild=$* -Mdir $(BUILD_DIR)/tb_build$* $(RTL_SRCS) $(TB_SRCS) \
 	  > $(BUILD_DIR)/build$*.log 2>&1 || (cat $(BUILD_DIR)/build$*.log; exit 1)

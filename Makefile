@@ -3,7 +3,7 @@ SHELL := /bin/bash
 BUILDS := 0 1 2 3 4 5
 DEFAULT_BUILD := 0
 FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
-	reset cycle_target
+	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
 SHORT_TESTS := smoke random
 SEED ?= 1
 JOBS ?= 8
@@ -38,7 +38,7 @@ TEST_RUNS := $(foreach t,$(FULL_TESTS),run-$(DEFAULT_BUILD)-$(t)) \
 	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t)))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
-.PHONY: all lint test elab study synth mutants tb-bins test-runs test-summary unit-tests clean
+.PHONY: all lint test elab study synth mutants mutants-ci tb-bins test-runs test-summary unit-tests clean
 .PHONY: $(TEST_RUNS)
 
 all: lint test elab
@@ -146,6 +146,12 @@ synth:
 
 mutants:
 	python3 dv/mutants/run.py
+
+# Mutants of the units whose own testbenches pass run with every landing.
+MUTANT_UNITS := corr_array ls
+
+mutants-ci:
+	python3 dv/mutants/run.py --units $(MUTANT_UNITS)
 
 clean:
 	rm -rf build/tb build/lint build/elab

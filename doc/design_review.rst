@@ -42,7 +42,7 @@ First review
                                                                                                                  tests against the model
 13    R counts the first pass's rounding twice.            minor     R holds the sum of the coefficients         top-level tests, coefficients
                                                                      actually subtracted.                        bit-exact against the model
-14    The energy test skipped E0.                          minor     The energy test runs on E0.                 planned: ``zero_pilots``
+14    The energy test skipped E0.                          minor     The energy test runs on E0.                 ``zero_pilots``
 ====  ===================================================  ========  ==========================================  =====================================
 
 Second review

@@ -90,6 +90,7 @@ module omp_tb_top
     `include "omp_tb_host.svh"
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
+    `include "omp_tb_corner.svh"
   endclass
 
   omp_tb_env env;
@@ -121,6 +122,11 @@ module omp_tb_top
       "reset": env.test_reset();
       "cycle_target": env.test_cycle_target();
       "axi_errors": env.test_axi_errors();
+      "zero_pilots": env.test_zero_pilots();
+      "tied_atoms": env.test_tied_atoms();
+      "duplicate_column": env.test_duplicate_column();
+      "shapes": env.test_shapes();
+      "pivot_limit": env.test_pivot_limit();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

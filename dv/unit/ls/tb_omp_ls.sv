@@ -114,7 +114,13 @@ module tb_omp_ls #(
     op_valid = 1'b1;
     op = next;
     @(posedge clk);
-    while (!op_ready) @(posedge clk);
+    for (int cycles = 0; !op_ready; cycles++) begin
+      if (cycles == Timeout) begin
+        $display("FAIL op_ready stayed low for %0d cycles", Timeout);
+        $fatal(1, "cycle watchdog");
+      end
+      @(posedge clk);
+    end
     @(negedge clk);
     op_valid = 1'b0;
     op = omp_ls_op_t'($urandom);

@@ -59,13 +59,18 @@ memory traffic on one 128-bit AXI4 manager port.
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants-ci
 ```
 
 `make lint` runs Verilator `-Wall` and slang on every build, `make test`
 compiles the testbench once per build and runs the directed and random
 tests against the reference model, and `make elab` reads the design into
 Yosys and checks for latches, loops and undriven or multiply driven nets.
+`make mutants-ci` applies the rows of `dv/mutants/mutants.tsv` (deliberate
+test bugs, each applied to a copy of the tree) for the units whose own
+testbenches pass, and fails if one survives unwaived. `make mutants` runs
+every row, `make study` the numerics study and `make synth` the synthesis
+of the default build.
 
 ## Measured results
 
@@ -93,9 +98,10 @@ default build has not finished synthesis, see the known issues.
 
 - The full default build has not been synthesized: one `make synth` attempt ran out of memory in Yosys (9.4 GB at 39 minutes) while other builds shared the machine, so cell count, macro count and worst slack of the whole block are not known.
 - The 2,000-job support check and the LS crossing point have been measured on the reference model only, not on the RTL.
-- The mutant table has not been drawn yet (`dv/mutants/draw.py` and `make mutants` exist).
+- Of the 30 mutant rows, only those of the correlation array and the LS unit run (in `make mutants-ci`); the rows of the other five units wait for their own testbenches or a top-level run per mutant. Two LS rows are waived as equivalent, with the reasons in `dv/mutants/waivers.tsv`; no eqy or mcy proof was run for them.
+- With the simulator seed at 3 or 4 (`make test SEED=3`), the reset assertions of the testbench fire at the first clock edge: flops that start random see no reset edge when reset is already low at time zero, so outputs are briefly high before the first edge. Seed 1, which `make test` uses, passes.
 - Coverage and formal targets are not written yet, although every unit now runs at the top level.
-- Abort, watchdog, ECC injection at the top level, completion-write errors, the second slot, loads beside jobs, the scrubber and the capacity cases are built in the RTL in part but have no top-level test yet; the rows marked planned in `doc/design_review.rst` wait on them.
+- Abort, watchdog, ECC injection at the top level, completion-write errors, the second slot, loads beside jobs, the scrubber and the largest dictionaries (M=255 N=514, M=200 N=650) are built in the RTL in part but have no top-level test yet; the rows marked planned in `doc/design_review.rst` wait on them.
 - The testbench does not yet read Q back to check the orthonormality bound on every job.
 - The watchdog does not pause while a job waits for the LS unit behind an earlier job's back substitution, because the job manager sees no such signal; it does pause while the job waits for an earlier completion.
 - Single-bit corrections in the Q store and the pilot buffer are corrected but not counted, because the orthogonalizer has no port to report them.

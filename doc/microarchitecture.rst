@@ -176,3 +176,22 @@ slot as it was. The job manager keeps ``slot_in_use`` high for a slot
 while any job that passed its check on that slot has not completed, and
 the load's first bank write waits until it is low. ``load_done`` pulses
 with the final ``load_status``.
+
+ECC reporting
+-------------
+
+Every RAM over 4,096 bits stores 32-bit words with Hsiao SECDED check bits
+and corrects single-bit errors in its read path. The findings reach the job
+manager, which counts them, logs double-bit errors and decides job status:
+
+- The dictionary store flags datapath reads with the request's ring index
+  (``ecc_valid_o``), and its scrubber reports each write-back and each
+  double-bit word with slot, bank and address (``scrub_event_valid_o``).
+- The LS unit flags R-store reads of a back substitution with the solving
+  job's ring index. A double-bit error there makes that job's completion
+  ECC_UNCORRECTABLE unless an earlier fault decided its status.
+- The DMA flags its load buffer. A double-bit error in a load beat ends
+  the load with READ_ERROR.
+- Q-store and pilot-buffer double-bit errors go to the sequencer through
+  the orthogonalizer's status and end the job with ECC_UNCORRECTABLE at
+  the end of its current phase.

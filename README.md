@@ -109,4 +109,5 @@ default build has not finished synthesis, see the known issues.
 - The LS pivot path takes 35 cycles against about 40 for the whole norm-to-residual-update row of the cycle budget; the cycle target is still met.
 - The error-log entry of a failed completion write carries the job's status code, so only its place in the log tells it from the job's own fault entry.
 - `omp_seq.sv` (about 1,000 lines), `omp_ring_fetch.sv` and `omp_regs.sv` are longer than the 600-line guide and are to be split.
+- `.ci/run` takes about 45 minutes on 8 cores, against the ten-minute aim: the six testbench builds take about 5 minutes, `make elab` about 8, and the eight mutant runs, each of which rebuilds a unit testbench, most of the rest.
 - Top-level tests run on one seed each, and the APB manager always leaves an idle cycle between transfers, so back-to-back APB transfers are not exercised.

@@ -106,7 +106,8 @@ offset   name                 access  reset        fields
 0x098    SLOT1_DICT_ID        RO      0
 0x0A0    ERRLOG_STATUS        RO      0            [4:0] entries held, [31:16] entries lost
 0x0A4    ERRLOG_ENTRY0        RO      0            oldest entry: [7:0] code, [15:8] ring index,
-                                                   [16] source (0 job, 1 dictionary)
+                                                   [16] kind (0 job, 1 dictionary),
+                                                   [28:24] source
 0x0A8    ERRLOG_ENTRY1        RO      0            job tag, or dictionary ID
 0x0AC    ERRLOG_ENTRY2        RO      0            detail: [0] slot, [8:1] bank, [31:16] bank
                                                    address
@@ -128,26 +129,6 @@ offset   name                 access  reset        fields
 Counters saturate at 0xFFFFFFFF. The error log holds 16 entries, and an
 entry pushed into a full log is counted as lost.
 
-Besides the dictionary reads of jobs, three memories report their own
-SECDED findings. A corrected single-bit error is counted in
-CNT_ECC_CORRECTED, and a scrubber correction counts when its word is
-written back. A double-bit error is counted in CNT_ECC_FATAL, sets
-IRQ_STATUS.ERROR and enters the error log with code 0x07 when it is
-found:
-
-- Scrubber: source dictionary, ENTRY1 the slot's dictionary ID, ENTRY2
-  the slot, the bank and the bank address (slot times the words per slot,
-  plus the word). The word is left as it is and is reported again on the
-  next pass.
-- Dictionary-load buffer: source dictionary, ENTRY1 the load's dictionary
-  ID, ENTRY2 the slot. The load ends READ_ERROR, which is then not counted
-  in CNT_AXI_ERRORS.
-- LS unit R store, read during a job's back substitution: source job, the
-  job's ring index and tag.
-
-These entries wait one deep per source behind the completion entries,
-and one that finds its place still taken is counted as lost.
-
 Illegal writes, answered with PSLVERR:
 
 - SQ_BASE_LO not 64-byte aligned, CQ_BASE_LO and LOAD_SRC_LO not 16-byte
@@ -162,6 +143,65 @@ Illegal writes, answered with PSLVERR:
 
 Ring pointers count modulo 512. The ring index of an entry is the
 pointer's low 8 bits, and bit 8 tells the laps apart.
+
+Error log
+---------
+
+Every fault enters the error log, and a job's first fault also decides
+its completion status. An entry holds a code, the ring index, a kind, a
+source, and two words of detail. For a job entry the code is the job's
+status code of that fault, ENTRY1 is the job's tag and the ring index is
+the job's. For a dictionary entry the code is the load status (or 0x07
+for a scrubber finding), ENTRY1 is the dictionary ID and the ring index
+is zero. The source names the fault:
+
+======  ==================  ==========  ===============================================
+source  name                kind        fault
+======  ==================  ==========  ===============================================
+0x01    DESC_CHECK          job         DESC_INVALID, DICT_NOT_READY or DICT_MISMATCH
+0x02    DESC_READ           job         SLVERR or DECERR on a descriptor read
+0x03    PILOT_READ          job         SLVERR or DECERR on a pilot read
+0x04    RESULT_WRITE        job         SLVERR or DECERR on a result-buffer write
+0x05    COMPLETION_WRITE    job         SLVERR or DECERR on a completion-entry write,
+                                        code is the status the entry carried
+0x06    DICT_ECC            job         double-bit error in a dictionary bank read
+0x07    QSTORE_ECC          job         double-bit error in a Q store read
+0x08    PILOT_ECC           job         double-bit error in a pilot buffer read
+0x09    RSTORE_ECC          job         double-bit error in an R store read during
+                                        the job's back substitution
+0x0A    LOADBUF_ECC         dictionary  double-bit error in the DMA load buffer,
+                                        ENTRY2 [0] the slot
+0x0B    LOAD_CRC            dictionary  CRC-32 mismatch at the end of a load
+0x0C    LOAD_READ           dictionary  SLVERR or DECERR on a load read
+0x0D    LOAD_ABORT          dictionary  load aborted through LOAD_CTRL
+0x0E    LOAD_SHAPE          dictionary  load refused with BAD_SHAPE
+0x0F    SCRUBBER            dictionary  double-bit error found by the scrubber,
+                                        ENTRY2 the slot, bank and bank address
+0x10    WATCHDOG            job         the job's watchdog expired
+0x11    ABORT               job         an ABORT write killed the job
+======  ==================  ==========  ===============================================
+
+ENTRY2 is zero where the table gives no detail. A job that meets a
+second fault (for example a watchdog expiry while its result write
+already failed) logs one entry per fault in the order they were found,
+and only the first decides the status. Job entries are pushed in ring
+order with the job's completion, the completion-write entry right after
+it. Dictionary entries and R store entries wait one deep per source
+behind the completion entries, and one that finds its place still taken
+is counted as lost.
+
+Every memory with SECDED reports its findings: the dictionary banks, the
+Q store, the pilot buffer, the R store, the DMA load buffer and the
+scrubber's reads. CNT_ECC_CORRECTED counts one for every read of a RAM
+row in which at least one word was corrected, so a faulty word counts
+again each time it is read. A scrubber correction counts when its word
+is written back. CNT_ECC_FATAL counts one for every row read with a
+double-bit error. A double-bit error read by a job makes the job
+complete ECC_UNCORRECTABLE, unless an earlier fault already decided its
+status, and sets IRQ_STATUS.ERROR through its log entry. A double-bit
+error in the load buffer ends the load READ_ERROR, which is then not
+counted in CNT_AXI_ERRORS. A double-bit error found by the scrubber
+leaves the word as it is, so it is reported again on the next pass.
 
 Submission descriptor
 ---------------------

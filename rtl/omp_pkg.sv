@@ -145,6 +145,28 @@ package omp_pkg;
     StopPivotLimit = 4'h4
   } omp_stop_e;
 
+  // ERROR-LOG SOURCES
+  typedef enum logic [4:0] {
+    ErrSrcNone            = 5'h00,
+    ErrSrcDescCheck       = 5'h01,
+    ErrSrcDescRead        = 5'h02,
+    ErrSrcPilotRead       = 5'h03,
+    ErrSrcResultWrite     = 5'h04,
+    ErrSrcCompletionWrite = 5'h05,
+    ErrSrcDictEcc         = 5'h06,
+    ErrSrcQStoreEcc       = 5'h07,
+    ErrSrcPilotEcc        = 5'h08,
+    ErrSrcRStoreEcc       = 5'h09,
+    ErrSrcLoadBufEcc      = 5'h0A,
+    ErrSrcLoadCrc         = 5'h0B,
+    ErrSrcLoadRead        = 5'h0C,
+    ErrSrcLoadAbort       = 5'h0D,
+    ErrSrcLoadShape       = 5'h0E,
+    ErrSrcScrubber        = 5'h0F,
+    ErrSrcWatchdog        = 5'h10,
+    ErrSrcAbort           = 5'h11
+  } omp_err_src_e;
+
   typedef enum logic [1:0] {
     SlotEmpty   = 2'd0,
     SlotLoading = 2'd1,
@@ -306,6 +328,7 @@ package omp_pkg;
     ring_idx_t         ring_idx;
     logic              rset;
     omp_status_e       status;
+    omp_err_src_e      err_src;  // fault behind a status other than OK
     omp_stop_e         stop;
     logic [KW-1:0]     support;
     logic [CountW-1:0] iterations;

@@ -124,18 +124,28 @@ test-summary:
 	done; exit $$status
 
 # ELABORATION
-# Yosys must find no latch, loop, undriven or multiply driven net in the default build.
-ELAB_SCRIPT := read_verilog -lib $(MACRO_MODELS); \
-	read_slang -D SYNTHESIS -f $(RTL_F) --top omp_top; \
-	hierarchy -top omp_top; proc; check -assert; \
-	tee -o $(ELAB_DIR)/latches.txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
+# Yosys must find no latch, loop, undriven or multiply driven net in any build. The default
+# build reads omp_top itself; the others go through the lint top, which picks the build.
+# Each run holds about 6 GB, so at most ELAB_JOBS run at once.
+ELAB_JOBS ?= 2
+ELAB_RUNS := $(foreach b,$(BUILDS),elab-$(b))
+.PHONY: $(ELAB_RUNS)
+
+elab_top = $(if $(filter $(1),$(DEFAULT_BUILD)),--top omp_top,-G BUILD=$(1) --top omp_lint_top dv/lint/omp_lint_top.sv)
+elab_script = read_verilog -lib $(MACRO_MODELS); \
+	read_slang -D SYNTHESIS -f $(RTL_F) $(call elab_top,$(1)); \
+	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); proc; check -assert; \
+	tee -o $(ELAB_DIR)/latches_b$(1).txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
 	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*
 
 elab:
+	@$(MAKE) --no-print-directory -j$(ELAB_JOBS) -k $(ELAB_RUNS)
+
+$(ELAB_RUNS): elab-%:
 	@mkdir -p $(ELAB_DIR)
-	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys.log -p '$(ELAB_SCRIPT)' \
-	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys.log | tail -n 40; exit 1; }
-	@echo "elab: check passed, latches: $$(cat $(ELAB_DIR)/latches.txt)"
+	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys_b$*.log -p '$(call elab_script,$*)' \
+	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
+	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt)"
 
 # NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside the per-landing CI)
 study:

@@ -16,8 +16,13 @@ MAKEOVERRIDES :=
 SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'worst register paths WC' \
 	'worst setup path detail WC' 'hold BC' 'end'
 
+# SAT-based resource sharing did not finish on the full design in 45 minutes, so the
+# flow's own synthesis script runs with SHARE off, from a copy made in the work folder.
+SYNTH_SCRIPT := $(WORK)/synth_noshare.tcl
+
 FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(SYN_DIR)/config.mk WORK_HOME=$(WORK) FLOW_VARIANT=$(VARIANT) \
+	SYNTH_SCRIPT=$(SYNTH_SCRIPT) \
 	$(if $(filter-out 0,$(BUILD)),VERILOG_TOP_PARAMS='Cfg omp_pkg::build_cfg($(BUILD))') $(FLOW_ARGS)
 
 .PHONY: synth synth-unit ram-check clean
@@ -26,6 +31,10 @@ FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 # $(1) is the top module. The report must hold every section, or the run counts as failed.
 define synth_run
 	@mkdir -p $(WORK)
+	@sed -e 's/^\(\s*\)synth -run :fine$$/\1synth -noshare -run :fine/' \
+	  $(FLOW_HOME)/scripts/synth.tcl > $(SYNTH_SCRIPT)
+	@grep -q 'synth -noshare -run :fine' $(SYNTH_SCRIPT) \
+	  || { echo "the flow's synth.tcl changed, SHARE could not be switched off"; exit 1; }
 	@echo "== synthesis of $(1), build $(BUILD), logs in $(WORK)/logs/asap7/$(1)/$(VARIANT)"
 	@$(FLOW) DESIGN_NAME=$(1) synth > $(WORK)/synth_$(1)_$(VARIANT).log 2>&1 \
 	  || { tail -n 30 $(WORK)/synth_$(1)_$(VARIANT).log; exit 1; }

@@ -21,7 +21,7 @@ export SDC_FILE      = $(OMP_SYN_DIR)/constraint.sdc
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_ARGS         = -noabc -noshare
 export ADDER_MAP_FILE    :=
 export TMPDIR             = /tmp
 

@@ -1,21 +1,44 @@
 #!/usr/bin/env python3
-"""Apply each mutant of dv/mutants/mutants.tsv to a copy of the tree and run its test.
+"""Apply the mutants of dv/mutants/mutants.tsv to copies of the tree and run their tests.
 
 A mutant is killed when its test fails or the testbench's cycle watchdog
 fires. A build error or a wall-clock time-out is not a kill. Survivors not
 waived in dv/mutants/waivers.tsv make the run fail.
+
+Rows whose line is a whole statement, a continuous assignment, an if
+condition or a struct field are compiled together into one copy per
+testbench, each behind a run-time selector (+MUTANT=<number>) that exists
+only in that copy. The copy also runs once with no mutant selected, and
+must pass, so a broken rewrite cannot pass for a kill. Other rows, such as
+continuation lines, get a copy and a build of their own.
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+SELECTOR = "omp_pkg::omp_mutant_active"
+SELECTOR_DECL = """
+  // MUTANT SELECTOR
+  // This copy only: deliberate test bugs are switched on by +MUTANT=<number>.
+  function automatic int unsigned omp_mutant_pick();
+    int unsigned id;
+    if (!$value$plusargs("MUTANT=%d", id)) id = 0;
+    return id;
+  endfunction
+
+  int unsigned omp_mutant_active = omp_mutant_pick();
+
+endpackage
+"""
 
 
 def read_tsv(path):
@@ -26,8 +49,35 @@ def read_tsv(path):
     return [dict(zip(header, l.split("\t"))) for l in lines[1:]]
 
 
-def make_copy(row):
-    tree = os.path.join(WORK, row["id"])
+def number(row):
+    return int(row["id"].lstrip("M"))
+
+
+def guarded(row):
+    """The mutated line behind the selector, or None where the line kind is not handled."""
+    old, new = row["old"], row["new"]
+    sel = f"({SELECTOR} == {number(row)})"
+    match_old = re.fullmatch(r"assign (.+?) = (.+);", old)
+    match_new = re.fullmatch(r"assign (.+?) = (.+);", new)
+    if match_old and match_new and match_old.group(1) == match_new.group(1):
+        return f"assign {match_old.group(1)} = {sel} ? ({match_new.group(2)}) : ({match_old.group(2)});"
+    match_old = re.fullmatch(r"(end else )?if \((.+)\) begin", old)
+    match_new = re.fullmatch(r"(end else )?if \((.+)\) begin", new)
+    if match_old and match_new and match_old.group(1) == match_new.group(1):
+        lead = match_old.group(1) or ""
+        return f"{lead}if ({sel} ? ({match_new.group(2)}) : ({match_old.group(2)})) begin"
+    match_old = re.fullmatch(r"(\w+): (.+),", old)
+    match_new = re.fullmatch(r"(\w+): (.+),", new)
+    if match_old and match_new and match_old.group(1) == match_new.group(1):
+        return f"{match_old.group(1)}: {sel} ? ({match_new.group(2)}) : ({match_old.group(2)}),"
+    statement = r"[A-Za-z_][\w.\[\]]*\s*(<=|=)\s*.+;"
+    if re.fullmatch(statement, old) and re.fullmatch(statement, new):
+        return f"begin if {sel} {new} else {old} end"
+    return None
+
+
+def copy_tree(name):
+    tree = os.path.join(WORK, name)
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     for item in ("rtl", "dv", "Makefile"):
@@ -37,45 +87,85 @@ def make_copy(row):
                             ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy(source, tree)
+    return tree
+
+
+def edit_line(tree, row, text):
     path = os.path.join(tree, row["file"])
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return tree, "line-gone"
+        return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    lines[index] = indent + text
     open(path, "w").write("\n".join(lines))
-    return tree, None
+    return True
 
 
-def run_test(tree, test, timeout):
+def add_selector(tree):
+    path = os.path.join(tree, "rtl", "omp_pkg.sv")
+    text = open(path).read()
+    cut = text.rindex("endpackage")
+    open(path, "w").write(text[:cut] + SELECTOR_DECL.lstrip("\n") + text[cut + len("endpackage"):])
+
+
+def bench_of(test):
     kind, _, rest = test.partition(":")
     if kind == "unit":
-        # unit:<bench>:<build> runs the bench's test on that build with seed 1
-        bench, _, unit_build = rest.partition(":")
+        bench, _, build = rest.partition(":")
+        return ("unit", bench, build)
+    build, _ = rest.split(":")
+    return ("top", None, build)
+
+
+def build_bench(tree, bench, log):
+    kind, name, build = bench
+    if kind == "unit":
+        command = ["make", "-C", os.path.join(tree, "dv", "unit", name), "build", f"ROOT={tree}",
+                   f"BUILD_DIR={tree}/build/unit_{name}", f"BUILDS={build}", "JOBS=2"]
+    else:
+        command = ["make", "-C", tree, f"build/tb/build{build}/Vomp_tb_top", "JOBS=2",
+                   "TB_OPT_SHORT=-O0"]
+    with open(log, "w") as out:
+        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode == 0
+
+
+UNIT_LOCKS = {}
+
+
+def run_bench(tree, test, mutant, log, timeout):
+    kind, _, rest = test.partition(":")
+    if kind == "unit":
+        # A unit bench writes its logs into its build folder, so runs in one copy take turns.
+        with UNIT_LOCKS.setdefault(tree, threading.Lock()):
+            return run_once(tree, test, kind, rest, mutant, log, timeout)
+    return run_once(tree, test, kind, rest, mutant, log, timeout)
+
+
+def run_once(tree, test, kind, rest, mutant, log, timeout):
+    plusarg = f"+MUTANT={mutant}"
+    if kind == "unit":
+        bench, _, build = rest.partition(":")
         command = ["make", "-C", os.path.join(tree, "dv", "unit", bench), "test", f"ROOT={tree}",
-                   f"BUILD_DIR={tree}/build/unit_{bench}", f"BUILDS={unit_build}", "SEEDS=1"]
-        build = None
+                   f"BUILD_DIR={tree}/build/unit_{bench}", f"BUILDS={build}", "SEEDS=1",
+                   f"PLUSARGS={plusarg}"]
     else:
         build, test_name = rest.split(":")
-        binary = f"build/tb/build{build}/Vomp_tb_top"
-        build = ["make", "-C", tree, binary]
-        command = [os.path.join(tree, binary), f"+TEST={test_name}", "+SEED=1"]
-    log = open(os.path.join(tree, "mutant.log"), "w")
-    if build:
-        if subprocess.run(build, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
-            return "build-error"
-    try:
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
-                                cwd=tree)
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    log.close()
+        command = [os.path.join(tree, f"build/tb/build{build}/Vomp_tb_top"), f"+TEST={test_name}",
+                   "+SEED=1", "+verilator+seed+1", "+verilator+rand+reset+2", plusarg]
+    with open(log, "w") as out:
+        try:
+            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=timeout, cwd=tree)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    text = open(log).read()
     if kind == "unit" and result.returncode != 0:
         # Verilator's own errors carry a column, the simulation's do not
-        text = open(log.name).read()
         if re.search(r"^%Error: \S+:\d+:\d+:", text, re.M) or "Exiting due to" in text:
             return "build-error"
+    if kind == "top" and result.returncode == 0 and not re.search(r"^\d+ passed, 0 failed$", text, re.M):
+        return "no-summary"
     return "killed" if result.returncode != 0 else "survived"
 
 
@@ -83,6 +173,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only these units")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     rows = read_tsv(TABLE)
     if not rows:
@@ -92,26 +183,100 @@ def main():
         rows = [r for r in rows if r["unit"] in args.units]
     waived = {w["id"]: w["reason"] for w in read_tsv(WAIVERS)}
     os.makedirs(WORK, exist_ok=True)
+
+    # COPIES
+    outcome = {}
+    shared = {}  # bench -> tree holding every guarded row of that bench
+    single = {}  # row id -> tree of its own
+    for row in rows:
+        bench = bench_of(row["test"])
+        text = guarded(row)
+        if text is not None:
+            if bench not in shared:
+                shared[bench] = copy_tree("all_" + "_".join(b for b in bench if b))
+                add_selector(shared[bench])
+            if not edit_line(shared[bench], row, text):
+                outcome[row["id"]] = "line-gone"
+        else:
+            tree = copy_tree(row["id"])
+            add_selector(tree)
+            single[row["id"]] = tree
+            if not edit_line(tree, row, row["new"]):
+                outcome[row["id"]] = "line-gone"
+
+    # BUILDS
+    built = {}
+    jobs = [(key, tree, key if isinstance(key, tuple) else bench_of(
+        next(r for r in rows if r["id"] == key)["test"])) for key, tree in
+        list(shared.items()) + list(single.items())]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(build_bench, tree, bench, os.path.join(tree, "build.log")): key
+                   for key, tree, bench in jobs if key not in outcome}
+        for future in concurrent.futures.as_completed(futures):
+            built[futures[future]] = future.result()
+
+    # RUNS
+    # Each shared copy first runs its tests with no mutant selected, and must pass.
+    tasks = []
+    for bench, tree in shared.items():
+        tests = sorted({r["test"] for r in rows if bench_of(r["test"]) == bench})
+        for test in tests:
+            tasks.append(("base", bench, tree, test, 0))
+    for row in rows:
+        if row["id"] in outcome:
+            continue
+        bench = bench_of(row["test"])
+        tree = single.get(row["id"], shared.get(bench))
+        key = row["id"] if row["id"] in single else bench
+        if not built.get(key):
+            outcome[row["id"]] = "build-error"
+            continue
+        tasks.append((row["id"], key, tree, row["test"], number(row)))
+    base_ok = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for name, key, tree, test, mutant in tasks:
+            if name == "base" and not built.get(key):
+                base_ok[(key, test)] = False
+                continue
+            log = os.path.join(tree, f"run_{name}_{test.replace(':', '_')}.log")
+            futures[pool.submit(run_bench, tree, test, mutant, log, args.timeout)] = (name, key, test)
+        for future in concurrent.futures.as_completed(futures):
+            name, key, test = futures[future]
+            if name == "base":
+                base_ok[(key, test)] = future.result() == "survived"
+            else:
+                outcome[name] = future.result()
+
+    # A kill in a copy whose unmutated run failed proves nothing.
+    for row in rows:
+        bench = bench_of(row["test"])
+        if row["id"] not in single and outcome.get(row["id"]) == "killed" \
+                and not base_ok.get((bench, row["test"]), False):
+            outcome[row["id"]] = "base-failed"
+
+    # REPORT
     counts = {}
     failed = []
     for row in rows:
-        tree, problem = make_copy(row)
-        outcome = problem or run_test(tree, row["test"], args.timeout)
-        counts[outcome] = counts.get(outcome, 0) + 1
+        result = outcome.get(row["id"], "not-run")
+        counts[result] = counts.get(result, 0) + 1
         note = ""
-        if outcome == "survived" and row["id"] in waived:
+        if result == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
-        elif outcome != "killed":
+        elif result != "killed":
             failed.append(row["id"])
+        how = "own copy" if row["id"] in single else "shared copy"
         print(f"{row['id']} {row['unit']:10s} {row['file']}:{row['line']} {row['operator']:10s} "
-              f"{outcome}{note}")
-        if outcome == "killed":
-            shutil.rmtree(tree, ignore_errors=True)
+              f"{result}{note} [{how}, {row['test']}]")
+    for (bench, test), ok in sorted(base_ok.items(), key=str):
+        if not ok:
+            print(f"unmutated run of {test} in the shared copy failed")
     killed = counts.get("killed", 0)
     print(f"mutants: {killed} killed, {len(rows) - killed} not killed "
           f"({', '.join(f'{k} {v}' for k, v in sorted(counts.items()))})")
     print(f"{killed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    return 1 if failed or not all(base_ok.values()) else 0
 
 
 if __name__ == "__main__":

@@ -3,6 +3,7 @@ BUILD_DIR ?= $(ROOT)/build/corr
 PKG       ?= $(ROOT)/rtl/omp_pkg.sv
 BUILDS    ?= 0 1 2
 SEEDS     ?= 1 2 3
+PLUSARGS  ?=
 
 RTL_SRCS := $(PKG) \
 	$(ROOT)/rtl/omp_lane.sv \
@@ -22,7 +23,7 @@ test: build
 	for b in $(BUILDS); do for s in $(SEEDS); do \
 	  echo "== build $$b seed $$s"; \
 	  $(BUILD_DIR)/tb_build$$b/Vomp_corr_array_tb +seed=$$s +verilator+seed+$$s \
-	    +verilator+rand+reset+2 > $(BUILD_DIR)/run_b$${b}_s$${s}.log 2>&1 || status=1; \
+	    +verilator+rand+reset+2 $(PLUSARGS) > $(BUILD_DIR)/run_b$${b}_s$${s}.log 2>&1 || status=1; \
 	  grep -E "passed|FAIL|Error|Fatal" $(BUILD_DIR)/run_b$${b}_s$${s}.log | head -n 8; \
 	  grep -q "^[0-9]* passed, 0 failed" $(BUILD_DIR)/run_b$${b}_s$${s}.log || status=1; \
 	done; done; \

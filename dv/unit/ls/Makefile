@@ -4,6 +4,7 @@ PKG       ?= $(ROOT)/rtl/omp_pkg.sv
 CASES     := $(ROOT)/dv/tests/cases
 BUILDS    ?= 0 3 4
 SEEDS     ?= 1 2
+PLUSARGS  ?=
 
 FP32_SRCS := $(PKG) \
 	$(ROOT)/rtl/omp_lzc.sv \
@@ -30,7 +31,7 @@ test: check-vectors build
 	@status=0; \
 	for s in $(SEEDS); do \
 	  echo "== fp32 seed $$s"; \
-	  $(FP32_BIN) +cases=$(CASES)/fp32 +verilator+seed+$$s +verilator+rand+reset+2 \
+	  $(FP32_BIN) +cases=$(CASES)/fp32 +verilator+seed+$$s +verilator+rand+reset+2 $(PLUSARGS) \
 	    > $(BUILD_DIR)/fp32_s$$s.log 2>&1 || status=1; \
 	  grep -E "passed|FAIL|Error|Fatal" $(BUILD_DIR)/fp32_s$$s.log | head -n 5; \
 	  grep -q "^[0-9]* passed, 0 failed" $(BUILD_DIR)/fp32_s$$s.log || status=1; \
@@ -39,7 +40,7 @@ test: check-vectors build
 	  k=$$([ $$b = 3 ] && echo 8 || echo 32); \
 	  echo "== ls build $$b seed $$s"; \
 	  $(BUILD_DIR)/tb_ls_build$$b/Vtb_omp_ls +cases=$(CASES)/ls/backsub_k$$k.txt \
-	    +verilator+seed+$$s +verilator+rand+reset+2 > $(BUILD_DIR)/ls_b$${b}_s$$s.log 2>&1 || status=1; \
+	    +verilator+seed+$$s +verilator+rand+reset+2 $(PLUSARGS) > $(BUILD_DIR)/ls_b$${b}_s$$s.log 2>&1 || status=1; \
 	  grep -E "passed|FAIL|Error|Fatal" $(BUILD_DIR)/ls_b$${b}_s$$s.log | head -n 5; \
 	  grep -q "^[0-9]* passed, 0 failed" $(BUILD_DIR)/ls_b$${b}_s$$s.log || status=1; \
 	done; done; \

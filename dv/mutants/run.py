@@ -26,6 +26,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 SELECTOR = "omp_pkg::omp_mutant_active"
+TOP_CYCLE_LIMIT = 600000
 SELECTOR_DECL = """
   // MUTANT SELECTOR
   // This copy only: deliberate test bugs are switched on by +MUTANT=<number>.
@@ -151,8 +152,11 @@ def run_once(tree, test, kind, rest, mutant, log, timeout):
                    f"PLUSARGS={plusarg}"]
     else:
         build, test_name = rest.split(":")
+        # The unmutated random test of build 1 ends near 72,000 cycles, so a mutant that hangs
+        # meets the testbench's cycle watchdog long before the wall-clock limit.
         command = [os.path.join(tree, f"build/tb/build{build}/Vomp_tb_top"), f"+TEST={test_name}",
-                   "+SEED=1", "+verilator+seed+1", "+verilator+rand+reset+2", plusarg]
+                   "+SEED=1", "+verilator+seed+1", "+verilator+rand+reset+2",
+                   f"+TIMEOUT={TOP_CYCLE_LIMIT}", plusarg]
     with open(log, "w") as out:
         try:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -204,45 +208,43 @@ def main():
             if not edit_line(tree, row, row["new"]):
                 outcome[row["id"]] = "line-gone"
 
-    # BUILDS
-    built = {}
+    # BUILDS AND RUNS
+    # A copy's runs start as soon as its build is done. Each shared copy also runs its
+    # tests with no mutant selected, and must pass.
     jobs = [(key, tree, key if isinstance(key, tuple) else bench_of(
         next(r for r in rows if r["id"] == key)["test"])) for key, tree in
         list(shared.items()) + list(single.items())]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(build_bench, tree, bench, os.path.join(tree, "build.log")): key
-                   for key, tree, bench in jobs if key not in outcome}
-        for future in concurrent.futures.as_completed(futures):
-            built[futures[future]] = future.result()
-
-    # RUNS
-    # Each shared copy first runs its tests with no mutant selected, and must pass.
-    tasks = []
+    runs_of = {}
     for bench, tree in shared.items():
-        tests = sorted({r["test"] for r in rows if bench_of(r["test"]) == bench})
-        for test in tests:
-            tasks.append(("base", bench, tree, test, 0))
+        for test in sorted({r["test"] for r in rows if bench_of(r["test"]) == bench}):
+            runs_of.setdefault(bench, []).append(("base", tree, test, 0))
     for row in rows:
         if row["id"] in outcome:
             continue
-        bench = bench_of(row["test"])
-        tree = single.get(row["id"], shared.get(bench))
-        key = row["id"] if row["id"] in single else bench
-        if not built.get(key):
-            outcome[row["id"]] = "build-error"
-            continue
-        tasks.append((row["id"], key, tree, row["test"], number(row)))
+        key = row["id"] if row["id"] in single else bench_of(row["test"])
+        tree = single.get(row["id"], shared.get(key))
+        runs_of.setdefault(key, []).append((row["id"], tree, row["test"], number(row)))
     base_ok = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for name, key, tree, test, mutant in tasks:
-            if name == "base" and not built.get(key):
-                base_ok[(key, test)] = False
-                continue
-            log = os.path.join(tree, f"run_{name}_{test.replace(':', '_')}.log")
-            futures[pool.submit(run_bench, tree, test, mutant, log, args.timeout)] = (name, key, test)
-        for future in concurrent.futures.as_completed(futures):
-            name, key, test = futures[future]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
+        builds = {builders.submit(build_bench, tree, bench, os.path.join(tree, "build.log")): key
+                  for key, tree, bench in jobs if key in runs_of}
+        runs = {}
+        for future in concurrent.futures.as_completed(builds):
+            key = builds[future]
+            ok = future.result()
+            for name, tree, test, mutant in runs_of[key]:
+                if not ok:
+                    if name == "base":
+                        base_ok[(key, test)] = False
+                    else:
+                        outcome[name] = "build-error"
+                    continue
+                log = os.path.join(tree, f"run_{name}_{test.replace(':', '_')}.log")
+                runs[runners.submit(run_bench, tree, test, mutant, log, args.timeout)] = \
+                    (name, key, test)
+        for future in concurrent.futures.as_completed(runs):
+            name, key, test = runs[future]
             if name == "base":
                 base_ok[(key, test)] = future.result() == "survived"
             else:

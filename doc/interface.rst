@@ -171,10 +171,14 @@ source  name                kind        fault
                                         the job's back substitution
 0x0A    LOADBUF_ECC         dictionary  double-bit error in the DMA load buffer,
                                         ENTRY2 [0] the slot
-0x0B    LOAD_CRC            dictionary  CRC-32 mismatch at the end of a load
-0x0C    LOAD_READ           dictionary  SLVERR or DECERR on a load read
-0x0D    LOAD_ABORT          dictionary  load aborted through LOAD_CTRL
-0x0E    LOAD_SHAPE          dictionary  load refused with BAD_SHAPE
+0x0B    LOAD_CRC            dictionary  CRC-32 mismatch at the end of a load,
+                                        ENTRY2 [0] the slot
+0x0C    LOAD_READ           dictionary  SLVERR or DECERR on a load read,
+                                        ENTRY2 [0] the slot
+0x0D    LOAD_ABORT          dictionary  load aborted through LOAD_CTRL,
+                                        ENTRY2 [0] the slot
+0x0E    LOAD_SHAPE          dictionary  load refused with BAD_SHAPE,
+                                        ENTRY2 [0] the slot
 0x0F    SCRUBBER            dictionary  double-bit error found by the scrubber,
                                         ENTRY2 the slot, bank and bank address
 0x10    WATCHDOG            job         the job's watchdog expired
@@ -183,12 +187,19 @@ source  name                kind        fault
 
 ENTRY2 is zero where the table gives no detail. A job that meets a
 second fault (for example a watchdog expiry while its result write
-already failed) logs one entry per fault in the order they were found,
-and only the first decides the status. Job entries are pushed in ring
-order with the job's completion, the completion-write entry right after
-it. Dictionary entries and R store entries wait one deep per source
-behind the completion entries, and one that finds its place still taken
-is counted as lost.
+already failed, or a descriptor read error after an abort) logs one
+entry per fault in the order they were found, and only the first decides
+the status. A job's entries are pushed in ring order when its completion
+is started, and the faults found while its result and completion entry
+are written follow, the completion-write entry last.
+
+Dictionary entries and R store entries are pushed when they are found.
+They wait one deep per source behind the job entries, and one that finds
+its place still taken is counted as lost. An R store entry can therefore
+come before the entry of an earlier fault of the same job, and the job's
+completion does not log that fault again. A double-bit error in the load
+buffer is logged once, as LOADBUF_ECC with code 0x04, and the load's
+READ_ERROR end adds no entry of its own.
 
 Every memory with SECDED reports its findings: the dictionary banks, the
 Q store, the pilot buffer, the R store, the DMA load buffer and the
@@ -384,4 +395,7 @@ Where two requests meet:
   cycle, or the error first: the job completes ECC_UNCORRECTABLE. A kill
   first: the job completes with the kill's status and the error is only
   logged.
+- A kill of a job in back substitution whose datapath work already ended
+  ECC_UNCORRECTABLE leaves that status, and the kill is logged after the
+  error.
 - Load start and descriptor check are ordered as stated above.

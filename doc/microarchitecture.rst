@@ -79,6 +79,11 @@ Job handshake
   job, in acceptance order, after the LS unit has filled the job's result
   set. A job stopped before any atom still passes through a back
   substitution with support zero, so the final energy reaches its set.
+- A done with a status other than OK names its fault in ``err_src``
+  (``ErrSrcDictEcc``, ``ErrSrcQStoreEcc`` or ``ErrSrcPilotEcc``). The job
+  manager logs it as the job's deciding fault. For a killed job it keeps
+  only an ECC_UNCORRECTABLE done, because the sequencer reported that
+  before it saw the kill.
 - ``kill_valid`` is a one-cycle pulse with a ring index and stops that job
   only. One kill is outstanding at a time. It ends with ``kill_ack`` once
   the named job's datapath work has stopped, or with that job's done,

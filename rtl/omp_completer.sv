@@ -78,6 +78,7 @@ module omp_completer
     logic [31:0]       tag;
     logic              rset;
     omp_status_e       status;
+    omp_jm_faults_t    faults;
     omp_stop_e         stop;
     logic [KW-1:0]     support;
     logic [CountW-1:0] iterations;
@@ -99,6 +100,7 @@ module omp_completer
   logic                  pend_valid_q;
   logic                  pend_header_q;
   logic                  pend_last_q;
+  logic                  later_q;  // the job's later fault goes to the log next
 
   // NEXT JOB
   // Completions leave in ring order: the job at CQ_TAIL is either a retired one waiting in
@@ -236,7 +238,10 @@ module omp_completer
       wr_req_q       <= '0;
       watchdog_q     <= '0;
       expired_q      <= 1'b0;
+      later_q        <= 1'b0;
     end else begin
+      later_q <= (take_dead && (dead_i.faults.later != ErrSrcNone))
+          || (take_rec && (rec_i.faults.later != ErrSrcNone));
       if (counting && (watchdog_q != '1)) begin
         watchdog_q <= watchdog_q + 1'b1;
       end
@@ -258,6 +263,7 @@ module omp_completer
             job_q.ring_idx <= expected;
             job_q.tag      <= dead_i.tag;
             job_q.status   <= dead_i.status;
+            job_q.faults   <= dead_i.faults;
             job_q.slot_use <= dead_i.slot_use;
             write_result_q <= 1'b0;
           end else if (take_rec) begin
@@ -265,6 +271,7 @@ module omp_completer
             job_q.tag        <= rec_i.tag;
             job_q.rset       <= rec_i.rset;
             job_q.status     <= rec_i.status;
+            job_q.faults     <= rec_i.faults;
             job_q.stop       <= rec_i.stop;
             job_q.support    <= rec_i.support;
             job_q.iterations <= rec_i.iterations;
@@ -320,32 +327,41 @@ module omp_completer
   end
 
   // ERROR LOG AND EVENTS
-  // Faults are logged in the order they are found, at most one a cycle: the status the job
-  // brings along when it is taken, a watchdog expiry, a result-write fault, and a failed
-  // completion-entry write.
+  // Faults are logged in the order they are found, at most one a cycle: the deciding fault
+  // the job brings along when it is taken, its later fault in the next cycle, a watchdog
+  // expiry, a result-write fault, and a failed completion-entry write.
   always_comb begin
     log_valid_o    = 1'b0;
     log_o          = '0;
     log_o.ring_idx = job_q.ring_idx;
-    log_o.source   = LogSourceJob;
+    log_o.kind     = LogKindJob;
     log_o.info     = job_q.tag;
     log_o.code     = job_q.status;
+    log_o.source   = ErrSrcCompletionWrite;
     if (take_dead) begin
-      log_valid_o    = dead_i.status != StatusOk;
+      log_valid_o    = (dead_i.status != StatusOk) && !dead_i.faults.logged;
       log_o.ring_idx = expected;
       log_o.info     = dead_i.tag;
       log_o.code     = dead_i.status;
+      log_o.source   = dead_i.faults.source;
     end else if (take_rec) begin
-      log_valid_o    = rec_i.status != StatusOk;
+      log_valid_o    = (rec_i.status != StatusOk) && !rec_i.faults.logged;
       log_o.ring_idx = expected;
       log_o.info     = rec_i.tag;
       log_o.code     = rec_i.status;
+      log_o.source   = rec_i.faults.source;
+    end else if (later_q) begin
+      log_valid_o  = 1'b1;
+      log_o.code   = later_status(job_q.faults.later);
+      log_o.source = job_q.faults.later;
     end else if (expire) begin
-      log_valid_o = 1'b1;
-      log_o.code  = StatusWatchdog;
+      log_valid_o  = 1'b1;
+      log_o.code   = StatusWatchdog;
+      log_o.source = ErrSrcWatchdog;
     end else if (result_done && wr_err) begin
-      log_valid_o = 1'b1;
-      log_o.code  = StatusResultWriteErr;
+      log_valid_o  = 1'b1;
+      log_o.code   = StatusResultWriteErr;
+      log_o.source = ErrSrcResultWrite;
     end else if (entry_done && wr_err) begin
       log_valid_o = 1'b1;
     end
@@ -412,6 +428,11 @@ module omp_completer
   ) |-> cq_tail_q == ring_ptr_t'($past(
       cq_tail_q
   ) + 1'b1));
+
+  // a later fault belongs to a job that writes no result
+  a_later_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      later_q |-> !write_result_q && !expire && !result_done && !entry_done);
 
   a_sequence_follows_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sequence_q != $past(

@@ -27,17 +27,40 @@ package omp_jm_pkg;
     return (reason == KillWatchdog) ? StatusWatchdog : StatusAborted;
   endfunction
 
+  function automatic omp_err_src_e kill_source(omp_kill_e reason);
+    return (reason == KillWatchdog) ? ErrSrcWatchdog : ErrSrcAbort;
+  endfunction
+
+  // status code of a fault that only follows the deciding one
+  function automatic omp_status_e later_status(omp_err_src_e source);
+    unique case (source)
+      ErrSrcDescRead:  return StatusDescReadErr;
+      ErrSrcPilotRead: return StatusPilotReadErr;
+      ErrSrcWatchdog:  return StatusWatchdog;
+      default:         return StatusAborted;
+    endcase
+  endfunction
+
+  // JOB FAULTS
+  // The deciding fault and at most one later fault found before the completer takes the job.
+  typedef struct packed {
+    omp_err_src_e source;  // deciding fault, ErrSrcNone when OK
+    logic         logged;  // already pushed when it was found
+    omp_err_src_e later;   // ErrSrcNone when there is none
+  } omp_jm_faults_t;
+
   // ERROR LOG ENTRY
   typedef struct packed {
     logic [31:0] detail;    // ERRLOG_ENTRY2
     logic [31:0] info;      // ERRLOG_ENTRY1: job tag or dictionary ID
-    logic        source;    // 0 job, 1 dictionary
+    omp_err_src_e source;
+    logic        kind;      // 0 job, 1 dictionary
     ring_idx_t   ring_idx;
     logic [7:0]  code;
   } omp_log_entry_t;
 
-  localparam logic LogSourceJob = 1'b0;
-  localparam logic LogSourceDict = 1'b1;
+  localparam logic LogKindJob = 1'b0;
+  localparam logic LogKindDict = 1'b1;
 
   // JOB RECORD, fetch side to completer, for a job that reached the sequencer
   typedef struct packed {
@@ -47,6 +70,7 @@ package omp_jm_pkg;
     logic              killed;
     logic              rset;
     omp_status_e       status;
+    omp_jm_faults_t    faults;
     omp_stop_e         stop;
     logic [KW-1:0]     support;
     logic [CountW-1:0] iterations;
@@ -57,9 +81,10 @@ package omp_jm_pkg;
 
   // RETIRED JOB, one that never reached the sequencer
   typedef struct packed {
-    logic [31:0] tag;
-    omp_status_e status;
-    logic [1:0]  slot_use;
+    logic [31:0]    tag;
+    omp_status_e    status;
+    omp_jm_faults_t faults;
+    logic [1:0]     slot_use;
   } omp_jm_dead_t;
 
   // COUNTER INCREMENTS

@@ -140,6 +140,7 @@ module omp_regs
   localparam int unsigned SideLs = 3;
   localparam int unsigned NumSide = 4;
   localparam logic [7:0] CodeEcc = 8'(StatusEccUncorrectable);
+  localparam logic [7:0] CodeLoadRead = 8'(LoadReadError);
 
   // COUNTERS
   typedef enum int unsigned {
@@ -359,7 +360,9 @@ module omp_regs
       RegSlot1DictId: rdata = slot_info_i[1].dict_id;
       RegErrlogStatus: rdata = {log_lost_q, 16'(log_count)};
       RegErrlogEntry0:
-      if (log_out_valid) rdata = {15'd0, log_head.source, log_head.ring_idx, log_head.code};
+      if (log_out_valid) begin
+        rdata = {3'd0, log_head.source, 7'd0, log_head.kind, log_head.ring_idx, log_head.code};
+      end
       RegErrlogEntry1: if (log_out_valid) rdata = log_head.info;
       RegErrlogEntry2: if (log_out_valid) rdata = log_head.detail;
       RegCntJobs: rdata = counter_q[CntJobs];
@@ -513,23 +516,39 @@ module omp_regs
   logic                         scrub_double;
   logic                         dma_double;
   logic                         ls_double;
+  logic                         load_ecc;  // the load buffer decided the load's READ_ERROR
+  omp_err_src_e                 load_source;
 
   assign scrub_double = scrub_event_valid_i && scrub_event_i.uncorrectable;
   assign dma_double   = dma_ecc_valid_i && dma_ecc_i.uncorrectable;
   assign ls_double    = ls_ecc_valid_i && ls_ecc_i.uncorrectable;
+  assign load_ecc     = load_ecc_q || dma_double;
 
   always_comb begin
-    side_event[SideLoad] = load_failed;
+    unique case (load_status_i)
+      LoadCrcError:  load_source = ErrSrcLoadCrc;
+      LoadReadError: load_source = ErrSrcLoadRead;
+      LoadAborted:   load_source = ErrSrcLoadAbort;
+      LoadBadShape:  load_source = ErrSrcLoadShape;
+      default:       load_source = ErrSrcNone;
+    endcase
+  end
+
+  // A READ_ERROR caused by the load buffer is already in the log as its LOADBUF_ECC entry.
+  always_comb begin
+    side_event[SideLoad] = load_failed && !((load_status_i == LoadReadError) && load_ecc);
     side_new[SideLoad] = '0;
     side_new[SideLoad].code = 8'(load_status_i);
-    side_new[SideLoad].source = LogSourceDict;
+    side_new[SideLoad].source = load_source;
+    side_new[SideLoad].kind = LogKindDict;
     side_new[SideLoad].info = load_desc_q.dict_id;
     side_new[SideLoad].detail = {31'd0, load_desc_q.slot};
 
     side_event[SideScrub] = scrub_double;
     side_new[SideScrub] = '0;
     side_new[SideScrub].code = CodeEcc;
-    side_new[SideScrub].source = LogSourceDict;
+    side_new[SideScrub].source = ErrSrcScrubber;
+    side_new[SideScrub].kind = LogKindDict;
     side_new[SideScrub].info = slot_info_i[scrub_event_i.slot].dict_id;
     side_new[SideScrub].detail = {
       scrub_event_i.address, 7'd0, scrub_event_i.bank, scrub_event_i.slot
@@ -537,15 +556,17 @@ module omp_regs
 
     side_event[SideDma] = dma_double;
     side_new[SideDma] = '0;
-    side_new[SideDma].code = CodeEcc;
-    side_new[SideDma].source = LogSourceDict;
+    side_new[SideDma].code = CodeLoadRead;
+    side_new[SideDma].source = ErrSrcLoadBufEcc;
+    side_new[SideDma].kind = LogKindDict;
     side_new[SideDma].info = load_desc_q.dict_id;
     side_new[SideDma].detail = {31'd0, load_desc_q.slot};
 
     side_event[SideLs] = ls_double;
     side_new[SideLs] = '0;
     side_new[SideLs].code = CodeEcc;
-    side_new[SideLs].source = LogSourceJob;
+    side_new[SideLs].source = ErrSrcRStoreEcc;
+    side_new[SideLs].kind = LogKindJob;
     side_new[SideLs].ring_idx = ls_ecc_i.ring_idx;
     side_new[SideLs].info = ls_ecc_tag_i;
   end
@@ -617,7 +638,7 @@ module omp_regs
     increment[CntEccFatal] = increment_t'(ecc_valid_i && ecc_i.uncorrectable)
         + increment_t'(ls_double) + increment_t'(dma_double) + increment_t'(scrub_double);
     increment[CntAxiErrors]     = increment_t'(events_i.axi_errors)
-        + increment_t'(load_done_i && (load_status_i == LoadReadError) && !load_ecc_q);
+        + increment_t'(load_done_i && (load_status_i == LoadReadError) && !load_ecc);
     increment[CntWatchdog] = increment_t'(events_i.watchdogs);
     increment[CntAborts] = increment_t'(events_i.abort_kill);
     increment[CntAbortsIgnored] = increment_t'(events_i.abort_ignored);
@@ -699,7 +720,8 @@ module omp_regs
       ring_ptr_t'(cq_tail_i - cq_head_q) <= ring_ptr_t'(RingSpan));
 
   a_load_log_not_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_failed |-> !side_drop[SideLoad]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_event[SideLoad] |-> !side_drop[SideLoad]);
 
   a_side_take_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

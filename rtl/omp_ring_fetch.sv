@@ -260,6 +260,7 @@ module omp_ring_fetch
   logic               is_pilot       [Places];
   logic               err_retire     [Places];
   omp_status_e        err_status     [Places];
+  omp_err_src_e       err_source     [Places];
   logic               reads_quiet    [Places];
   logic               abort_hit      [Places];
   logic               counting       [Places];
@@ -268,6 +269,7 @@ module omp_ring_fetch
   logic               retire         [Places];
   omp_status_e        retire_status  [Places];
   logic        [31:0] retire_tag     [Places];
+  omp_jm_faults_t     retire_faults  [Places];
   logic               ls_hit         [Places];
   logic               ecc_fatal      [Places];
   logic               buffer_release;
@@ -285,15 +287,19 @@ module omp_ring_fetch
       // retirement on an error of the job's own
       err_retire[p] = 1'b0;
       err_status[p] = StatusOk;
+      err_source[p] = ErrSrcNone;
       if (is_fetch[p] && desc_done && desc_err) begin
         err_retire[p] = 1'b1;
         err_status[p] = StatusDescReadErr;
+        err_source[p] = ErrSrcDescRead;
       end else if (is_fetch[p] && (fetch_state_q == FetchDecide) && check_fail) begin
         err_retire[p] = 1'b1;
         err_status[p] = check_status;
+        err_source[p] = ErrSrcDescCheck;
       end else if (is_pilot[p] && pilot_done && pilot_err) begin
         err_retire[p] = 1'b1;
         err_status[p] = StatusPilotReadErr;
+        err_source[p] = ErrSrcPilotRead;
       end
 
       // a killed place leaves once none of its reads is outstanding
@@ -335,6 +341,15 @@ module omp_ring_fetch
       retire[p] = err_retire[p] || ((kill_now[p] != KillNone) && reads_quiet[p]);
       retire_status[p] = (kill_now[p] != KillNone) ? kill_status(kill_now[p]) : err_status[p];
       retire_tag[p] = (is_fetch[p] && desc_done && desc_err) ? '0 : desc_q[p].tag;
+
+      // A read that fails after the kill is logged as a second fault.
+      retire_faults[p] = '0;
+      if (kill_now[p] != KillNone) begin
+        retire_faults[p].source = kill_source(kill_now[p]);
+        retire_faults[p].later  = err_source[p];
+      end else begin
+        retire_faults[p].source = err_source[p];
+      end
     end
   end
 
@@ -649,9 +664,39 @@ module omp_ring_fetch
   end
 
   // DONE CAPTURE
-  logic done_from;
+  logic           done_from;
+  logic           done_killed;
+  logic           seq_fault;
+  omp_status_e    done_status;
+  omp_jm_faults_t done_faults;
 
-  assign done_from = done_match[1];
+  assign done_from   = done_match[1];
+  assign done_killed = kill_q[done_from] != KillNone;
+  assign seq_fault   = done_i.status == StatusEccUncorrectable;
+
+  // The sequencer's own fault was found before its done record, and so before any kill it
+  // did not see. An R store double-bit error is found during the back substitution, after
+  // the sequencer's faults, and decides only if no kill came first. Its log entry went in
+  // when it was found.
+  always_comb begin
+    done_faults = '0;
+    if (done_killed ? seq_fault : (done_i.status != StatusOk)) begin
+      done_status        = done_i.status;
+      done_faults.source = done_i.err_src;
+    end else if (ecc_fatal[done_from]) begin
+      done_status        = StatusEccUncorrectable;
+      done_faults.source = ErrSrcRStoreEcc;
+      done_faults.logged = 1'b1;
+    end else if (done_killed) begin
+      done_status        = kill_status(kill_q[done_from]);
+      done_faults.source = kill_source(kill_q[done_from]);
+    end else begin
+      done_status        = StatusOk;
+    end
+    if (done_killed && (done_faults.source != kill_source(kill_q[done_from]))) begin
+      done_faults.later = kill_source(kill_q[done_from]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -667,23 +712,19 @@ module omp_ring_fetch
         rec_q.rset        <= rset_q[done_from];
         rec_q.watchdog    <= watchdog_q[done_from];
         rec_q.slot_use    <= desc_q[done_from].slot ? 2'b10 : 2'b01;
-        // A killed job reports no result. An R store double-bit error that came before the
-        // kill, or that finds the job still OK, decides the status.
+        rec_q.status      <= done_status;
+        rec_q.faults      <= done_faults;
+        // a killed job reports no result
         if (kill_q[done_from] != KillNone) begin
-          rec_q.status <= ecc_fatal[done_from] ? StatusEccUncorrectable : kill_status(
-              kill_q[done_from]
-          );
-          rec_q.stop <= StopNone;
-          rec_q.support <= '0;
+          rec_q.stop       <= StopNone;
+          rec_q.support    <= '0;
           rec_q.iterations <= '0;
-          rec_q.rejects <= '0;
+          rec_q.rejects    <= '0;
         end else begin
-          rec_q.status     <= (done_i.status == StatusOk && ecc_fatal[done_from])
-              ? StatusEccUncorrectable : done_i.status;
-          rec_q.stop <= done_i.stop;
-          rec_q.support <= done_i.support;
+          rec_q.stop       <= done_i.stop;
+          rec_q.support    <= done_i.support;
           rec_q.iterations <= done_i.iterations;
-          rec_q.rejects <= done_i.rejects;
+          rec_q.rejects    <= done_i.rejects;
         end
       end else if (rec_pop_i) begin
         rec_valid_q <= 1'b0;
@@ -712,6 +753,7 @@ module omp_ring_fetch
             dead_valid_q[e]       <= 1'b1;
             dead_q[e].tag         <= retire_tag[p];
             dead_q[e].status      <= retire_status[p];
+            dead_q[e].faults      <= retire_faults[p];
             dead_q[e].slot_use[0] <= (stage_q[p] != PlaceFetch) && !desc_q[p].slot;
             dead_q[e].slot_use[1] <= (stage_q[p] != PlaceFetch) && desc_q[p].slot;
           end

@@ -118,7 +118,9 @@
 #define OMP_ERRLOG_CODE_MASK        0x000000FFu
 #define OMP_ERRLOG_RING_SHIFT       8u
 #define OMP_ERRLOG_RING_MASK        0x0000FF00u
-#define OMP_ERRLOG_SOURCE_DICT      0x00010000u
+#define OMP_ERRLOG_KIND_DICT        0x00010000u
+#define OMP_ERRLOG_SOURCE_SHIFT     24u
+#define OMP_ERRLOG_SOURCE_MASK      0x1F000000u
 #define OMP_ERRLOG_DETAIL_SLOT      0x00000001u
 #define OMP_ERRLOG_DETAIL_BANK_SHIFT 1u
 #define OMP_ERRLOG_DETAIL_BANK_MASK 0x000001FEu
@@ -136,6 +138,25 @@
 #define OMP_STATUS_ECC_UNCORRECTABLE  0x07u
 #define OMP_STATUS_WATCHDOG           0x08u
 #define OMP_STATUS_ABORTED            0x09u
+
+/* ERROR LOG SOURCES */
+#define OMP_ERRSRC_DESC_CHECK         0x01u
+#define OMP_ERRSRC_DESC_READ          0x02u
+#define OMP_ERRSRC_PILOT_READ         0x03u
+#define OMP_ERRSRC_RESULT_WRITE       0x04u
+#define OMP_ERRSRC_COMPLETION_WRITE   0x05u
+#define OMP_ERRSRC_DICT_ECC           0x06u
+#define OMP_ERRSRC_QSTORE_ECC         0x07u
+#define OMP_ERRSRC_PILOT_ECC          0x08u
+#define OMP_ERRSRC_RSTORE_ECC         0x09u
+#define OMP_ERRSRC_LOADBUF_ECC        0x0Au
+#define OMP_ERRSRC_LOAD_CRC           0x0Bu
+#define OMP_ERRSRC_LOAD_READ          0x0Cu
+#define OMP_ERRSRC_LOAD_ABORT         0x0Du
+#define OMP_ERRSRC_LOAD_SHAPE         0x0Eu
+#define OMP_ERRSRC_SCRUBBER           0x0Fu
+#define OMP_ERRSRC_WATCHDOG           0x10u
+#define OMP_ERRSRC_ABORT              0x11u
 
 /* STOP REASONS */
 #define OMP_STOP_NONE                 0u

@@ -83,6 +83,8 @@ module omp_tb_top
   else fail("irq_o high while rst_ni is low");
 `endif
 
+`include "omp_tb_bankmon.svh"
+
   // HOST, SCOREBOARD AND TESTS
   // These tasks sit in a class because the simulator inlines module tasks at every call
   // site, which made one test process too large to compile. Class methods compile once.
@@ -91,6 +93,7 @@ module omp_tb_top
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
     `include "omp_tb_corner.svh"
+    `include "omp_tb_slots.svh"
   endclass
 
   omp_tb_env env;
@@ -127,6 +130,15 @@ module omp_tb_top
       "duplicate_column": env.test_duplicate_column();
       "shapes": env.test_shapes();
       "pivot_limit": env.test_pivot_limit();
+      "load_beside_jobs": env.test_load_beside_jobs();
+      "load_slot_in_use": env.test_load_slot_in_use();
+      "load_check_race": env.test_load_check_race();
+      "load_failures": env.test_load_failures();
+      "abort_during_load": env.test_abort_during_load();
+      "load_bad_shape": env.test_load_bad_shape();
+      "scrub": env.test_scrub();
+      "capacity": env.test_capacity();
+      "random_init": env.test_random_init();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

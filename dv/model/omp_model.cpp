@@ -358,6 +358,7 @@ Result run_job(const uint32_t* dict, const uint32_t* pilots, const Job& job, con
 
     // column fetch
     const int pos = support;  // zero-based position of the new column
+    result.fetched.push_back(best);
     for (int m = 0; m < rows; ++m) {
       Cplx entry = phi[size_t(best) * rows + m];
       xi[m] = lanes.sat(kQtyColumn, Cplx{2 * entry.re, 2 * entry.im});
@@ -416,6 +417,7 @@ Result run_job(const uint32_t* dict, const uint32_t* pilots, const Job& job, con
     float s = f32(norm, -32);
     if (s < pivot_threshold) {
       mask[best] = 1;
+      result.rejected.push_back(best);
       ++result.rejects;
       if (result.rejects > tune.reject_limit) {
         stop = kStopPivotLimit;
@@ -475,6 +477,7 @@ Result run_job(const uint32_t* dict, const uint32_t* pilots, const Job& job, con
     result.energies.push_back(bits_of(next));
     if (next > energy) {
       stop = kStopStalled;
+      result.dropped = best;
       final_energy = energy;
       break;
     }
@@ -528,6 +531,98 @@ Result run_job(const uint32_t* dict, const uint32_t* pilots, const Job& job, con
     result.q_im.push_back(im);
   }
   return result;
+}
+
+// INVARIANTS
+bool q_bound_applies(const Tune& tune) {
+  return float_of(tune.pivot_threshold) >= float_of(kQBoundPivot);
+}
+
+std::vector<std::string> check_invariants(const Result& result, const Job& job,
+                                          const Tune& tune) {
+  std::vector<std::string> faults;
+  auto fault = [&](const std::string& text) { faults.push_back(text); };
+
+  // atoms distinct and never masked
+  std::vector<uint8_t> seen(size_t(std::max(job.n, 1)), 0);
+  for (int atom : result.fetched) {
+    if (atom < 0 || atom >= job.n) {
+      fault("fetched atom " + std::to_string(atom) + " outside the dictionary");
+      continue;
+    }
+    if (seen[atom]) fault("atom " + std::to_string(atom) + " fetched twice");
+    seen[atom] = 1;
+  }
+  if (int(result.atoms.size()) != result.support) fault("support list length differs from S");
+  for (size_t i = 0; i < result.atoms.size(); ++i) {
+    const int atom = result.atoms[i];
+    if (atom < 0 || atom >= job.n || !seen[atom]) {
+      fault("support atom " + std::to_string(atom) + " never went through a column fetch");
+      continue;
+    }
+    for (size_t j = 0; j < i; ++j) {
+      if (result.atoms[j] == atom) fault("atom " + std::to_string(atom) + " selected twice");
+    }
+    for (int rejected : result.rejected) {
+      if (rejected == atom) fault("atom " + std::to_string(atom) + " selected after rejection");
+    }
+    if (atom == result.dropped) fault("dropped atom " + std::to_string(atom) + " kept");
+  }
+  if (int(result.rejected.size()) != result.rejects) fault("rejection list length differs");
+
+  // energy never rises
+  const size_t kept = size_t(result.support) + 1;
+  const size_t computed = kept + (result.dropped >= 0 ? 1 : 0);
+  if (result.energies.size() != computed) {
+    fault("energy list holds " + std::to_string(result.energies.size()) + " values, expected " +
+          std::to_string(computed));
+  } else {
+    for (size_t i = 0; i < kept; ++i) {
+      const float e = float_of(result.energies[i]);
+      if (!(e >= 0.0f) || std::isinf(e)) fault("energy E(" + std::to_string(i) + ") not finite");
+      if (i > 0 && e > float_of(result.energies[i - 1])) {
+        fault("energy rose at iteration " + std::to_string(i));
+      }
+    }
+    if (result.energy != result.energies[kept - 1]) fault("final energy is not the last kept");
+    if (result.dropped >= 0 &&
+        !(float_of(result.energies.back()) > float_of(result.energies[kept - 1]))) {
+      fault("atom dropped without a rise in energy");
+    }
+  }
+
+  // Q orthonormal
+  if (result.q_re.size() != size_t(result.support) + (result.dropped >= 0 ? 1 : 0)) {
+    fault("Q holds " + std::to_string(result.q_re.size()) + " columns for support " +
+          std::to_string(result.support));
+  }
+  if (q_bound_applies(tune)) {
+    const __int128 one = __int128(1) << 30;
+    const __int128 limit = __int128(1) << (2 * (30 + kQBoundLog2));
+    const size_t columns = result.q_re.size();
+    for (size_t i = 0; i < columns; ++i) {
+      for (size_t j = i; j < columns; ++j) {
+        int64_t re = 0;
+        int64_t im = 0;
+        for (int m = 0; m < job.m; ++m) {
+          re += int64_t(result.q_re[i][m]) * result.q_re[j][m] +
+                int64_t(result.q_im[i][m]) * result.q_im[j][m];
+          im += int64_t(result.q_re[i][m]) * result.q_im[j][m] -
+                int64_t(result.q_im[i][m]) * result.q_re[j][m];
+        }
+        const __int128 dre = __int128(re) - (i == j ? one : 0);
+        const __int128 dim = im;
+        if (dre * dre + dim * dim > limit) {
+          std::ostringstream text;
+          text << "Q columns " << i << " and " << j << " off orthonormal by "
+               << std::sqrt(double(dre * dre + dim * dim)) / double(one)
+               << ", bound 2^" << kQBoundLog2;
+          fault(text.str());
+        }
+      }
+    }
+  }
+  return faults;
 }
 
 // DESCRIPTOR CHECK

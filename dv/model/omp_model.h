@@ -98,11 +98,23 @@ struct Result {
   std::vector<std::vector<int32_t>> q_re;  // q(j, m) of every accepted column, 16-bit
   std::vector<std::vector<int32_t>> q_im;
   std::vector<uint32_t> energies;  // E(0), E(1), ... as computed
+  std::vector<int> fetched;        // every column fetch, in order
+  std::vector<int> rejected;       // atoms masked by the pivot test
+  int dropped = -1;                // atom dropped because its energy rose
   RangeStats ranges;
 };
 
 // dict holds entry (m, n) at n*M + m, pilots hold M words, I in bits 15:0 and Q in 31:16
 Result run_job(const uint32_t* dict, const uint32_t* pilots, const Job& job, const Tune& tune);
+
+// INVARIANTS
+// |q(i)^H q(j) - delta(i,j)| <= 2^-9 holds while the pivot threshold is at least 2^-10.
+constexpr uint32_t kQBoundPivot = 0x3A800000u;
+constexpr int kQBoundLog2 = -9;
+
+std::vector<std::string> check_invariants(const Result& result, const Job& job,
+                                          const Tune& tune);
+bool q_bound_applies(const Tune& tune);
 
 // DESCRIPTOR CHECK
 struct BuildLimits {

@@ -1,5 +1,6 @@
 #include <cstdint>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "omp_model.h"
@@ -17,6 +18,7 @@ struct State {
   std::vector<uint32_t> pilots = std::vector<uint32_t>(256, 0);
   omp::Tune tune;
   omp::Result result;
+  std::vector<std::string> faults;  // invariant violations of the last run
 };
 
 State& state() {
@@ -102,6 +104,7 @@ int omp_model_check(int lanes, int k_max, int m_max, int n_max, int slot_state, 
 void omp_model_run(int slot, int m, int n, int k, unsigned int threshold) {
   State& s = state();
   s.result = omp::Result();
+  s.faults.clear();
   Slot* source = slot_at(slot);
   if (source == nullptr) return;
   if (m != source->m || n != source->n || m < 1 || n < 1) {
@@ -116,6 +119,7 @@ void omp_model_run(int slot, int m, int n, int k, unsigned int threshold) {
   job.k = k;
   job.threshold = threshold;
   s.result = omp::run_job(source->words.data(), s.pilots.data(), job, s.tune);
+  s.faults = omp::check_invariants(s.result, job, s.tune);
   if (s.result.ranges.flags != 0) {
     std::fprintf(stderr, "omp_model: lane value outside its stated width\n%s",
                  s.result.ranges.report().c_str());
@@ -152,6 +156,29 @@ int omp_model_q(int j, int m, int part) {
   const omp::Result& r = state().result;
   if (j < 0 || size_t(j) >= r.q_re.size() || m < 0 || size_t(m) >= r.q_re[j].size()) return 0;
   return part == 0 ? r.q_re[j][m] : r.q_im[j][m];
+}
+
+int omp_model_q_columns() { return int(state().result.q_re.size()); }
+
+// I in bits 15:0 and Q in bits 31:16, as the Q store holds it
+unsigned int omp_model_q_word(int j, int m) {
+  const int re = omp_model_q(j, m, 0);
+  const int im = omp_model_q(j, m, 1);
+  return (unsigned(im) & 0xFFFFu) << 16 | (unsigned(re) & 0xFFFFu);
+}
+
+int omp_model_fetches(int atom) {
+  int count = 0;
+  for (int fetched : state().result.fetched) count += fetched == atom;
+  return count;
+}
+
+int omp_model_invariant_faults() { return int(state().faults.size()); }
+
+const char* omp_model_invariant_text(int i) {
+  const std::vector<std::string>& faults = state().faults;
+  if (i < 0 || size_t(i) >= faults.size()) return "";
+  return faults[i].c_str();
 }
 
 }  // extern "C"

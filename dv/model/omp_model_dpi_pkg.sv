@@ -59,5 +59,13 @@ package omp_model_dpi_pkg;
     input int m,
     input int part
   );
+  import "DPI-C" function int omp_model_q_columns();
+  import "DPI-C" function int unsigned omp_model_q_word(
+    input int j,
+    input int m
+  );
+  import "DPI-C" function int omp_model_fetches(input int atom);
+  import "DPI-C" function int omp_model_invariant_faults();
+  import "DPI-C" function string omp_model_invariant_text(input int i);
 
 endpackage

@@ -372,6 +372,7 @@ task submit_desc(logic [8:0][31:0] desc, ref logic [31:0] pilots[]);
       job.coef_im[i] = omp_model_coef(i, 1);
     end
   end
+  note_model_job(job, pilots);
 
   jobs.push_back(job);
   sq_tail = (sq_tail + 1) % 512;

@@ -27,6 +27,7 @@ task check_completion(logic [127:0] entry, job_t job);
   failed_before = checks_failed;
   status = entry[79:72];
   stop = entry[83:80];
+  check_q_capture(job, status);
   check_eq(entry[63:32], next_sequence, {name, ": completion sequence"});
   check_eq(entry[103:96], job.pos % 256, {name, ": completion ring index"});
   check_eq(entry[95], job.pos < 256, {name, ": completion phase"});
@@ -200,7 +201,150 @@ task finish_test();
            u_mem.writes_issued, u_mem.most_reads_outstanding);
   $display("jobs: %0d submitted, %0d completed, %0d OK, %0d with an error status", submitted,
            completed, completions_ok, completions_error);
+  $display("Q: %0d jobs compared with the model, %0d of them checked against the bound",
+           q_jobs_compared, q_jobs_bounded);
   summary();
   if (checks_failed != 0 || checks_passed == 0) $fatal(1, "test failed");
   $finish;
 endtask
+
+// Q COLUMNS
+// The model's Q and the pilots of every job that runs are kept by ring position, so the
+// capture taken at the Q store's write port can be matched and compared at completion.
+logic [31:0] model_q[int][];  // column j, element m at j*M + m
+int unsigned model_q_columns[int];
+logic [31:0] model_pilots[int][];
+bit q_bound_job[int];
+int unsigned q_jobs_compared;
+int unsigned q_jobs_bounded;
+
+function void note_model_job(job_t job, ref logic [31:0] pilots[]);
+  int unsigned columns;
+  int faults;
+  if (job.status != StatusOk) begin
+    model_pilots.delete(job.pos);
+    return;
+  end
+
+  faults = omp_model_invariant_faults();
+  for (int i = 0; i < faults && i < 8; i++)
+  fail($sformatf("%s: model invariant: %s", job_text(job), omp_model_invariant_text(i)));
+  check(faults == 0, $sformatf("%s: model invariants", job_text(job)));
+
+  columns = omp_model_q_columns();
+  model_q_columns[job.pos] = columns;
+  model_q[job.pos] = new[columns * job.m];
+  for (int unsigned j = 0; j < columns; j++)
+  for (int unsigned m = 0; m < job.m; m++) model_q[job.pos][j*job.m+m] = omp_model_q_word(j, m);
+  model_pilots[job.pos] = new[job.m];
+  for (int unsigned m = 0; m < job.m; m++) model_pilots[job.pos][m] = pilots[m];
+  q_bound_job[job.pos] = tune_pivot >= 32'h3A80_0000;
+endfunction
+
+function bit capture_matches(q_capture capture, job_t job);
+  int unsigned differ = 0;
+  for (int unsigned m = 0; m < job.m; m++)
+  if (!capture.pilots.exists(m) || capture.pilots[m] != model_pilots[job.pos][m]) differ++;
+  // one word may carry an injected fault
+  return differ == 0 || (differ == 1 && job.m >= 8);
+endfunction
+
+function void check_q_capture(job_t job, int unsigned status);
+  q_capture capture;
+  int found = -1;
+  string name;
+  if (!model_pilots.exists(job.pos)) return;
+  name = job_text(job);
+
+  for (int i = 0; i < captures.size() && i < 4; i++) begin
+    if (capture_matches(captures[i], job)) begin
+      found = i;
+      break;
+    end
+  end
+  if (found < 0) begin
+    if (job.status == StatusOk && status == StatusOk)
+      fail($sformatf("%s: no job start seen at the pilot buffer", name));
+    return;
+  end
+  capture = captures[found];
+  for (int i = 0; i <= found; i++) void'(captures.pop_front());
+  if (job.status != StatusOk || status != StatusOk) return;
+  compare_q(capture, job, name);
+endfunction
+
+function void compare_q(q_capture capture, job_t job, string name);
+  int unsigned columns;
+  int unsigned seen_columns = 0;
+  int unsigned m_count;
+  int re[][];
+  int im[][];
+  columns = model_q_columns[job.pos];
+  m_count = job.m;
+  foreach (capture.rows[row]) if (row / QFolds + 1 > seen_columns) seen_columns = row / QFolds + 1;
+  check_eq(seen_columns, columns, {name, ": Q columns written"});
+  if (seen_columns < columns) columns = seen_columns;
+
+  re = new[columns];
+  im = new[columns];
+  for (int unsigned j = 0; j < columns; j++) begin
+    int unsigned differ = 0;
+    int unsigned first = 0;
+    re[j] = new[m_count];
+    im[j] = new[m_count];
+    for (int unsigned m = 0; m < m_count; m++) begin
+      int unsigned row;
+      logic [31:0] word;
+      row = j * QFolds + m / Cfg.lanes;
+      word = capture.rows.exists(row) ? capture.rows[row][CodeW*(m%Cfg.lanes)+:32] : 32'hDEAD_DEAD;
+      re[j][m] = int'($signed(word[15:0]));
+      im[j][m] = int'($signed(word[31:16]));
+      if (word != model_q[job.pos][j*m_count+m]) begin
+        if (differ == 0) first = m;
+        differ++;
+      end
+    end
+    if (differ != 0)
+      fail($sformatf(
+           "%s: Q column %0d differs from the model in %0d entries, first m %0d: 0x%08h, model 0x%08h",
+           name,
+           j,
+           differ,
+           first,
+           capture.rows.exists(j * QFolds + first / Cfg.lanes) ?
+               capture.rows[j*QFolds+first/Cfg.lanes][CodeW*(first%Cfg.lanes)+:32] : 32'hDEAD_DEAD,
+           model_q[job.pos][j*m_count+first]
+           ));
+    else checks_passed++;
+  end
+  q_jobs_compared++;
+
+  // |q(i)^H q(j) - delta(i,j)| <= 2^-9, in units of 2^-30
+  if (!q_bound_job[job.pos]) return;
+  for (int unsigned i = 0; i < columns; i++) begin
+    for (int unsigned j = i; j < columns; j++) begin
+      longint dot_re = 0;
+      longint dot_im = 0;
+      real dev_re;
+      real dev_im;
+      for (int unsigned m = 0; m < m_count; m++) begin
+        dot_re += longint'(re[i][m]) * re[j][m] + longint'(im[i][m]) * im[j][m];
+        dot_im += longint'(re[i][m]) * im[j][m] - longint'(im[i][m]) * re[j][m];
+      end
+      dev_re = real'(dot_re - (i == j ? 64'sd1 << 30 : 0));
+      dev_im = real'(dot_im);
+      if (dev_re * dev_re + dev_im * dev_im > 2.0 ** 42)
+        fail($sformatf(
+             "%s: Q columns %0d and %0d off orthonormal by %g, bound 2^-9",
+             name,
+             i,
+             j,
+             $sqrt(
+                 dev_re * dev_re + dev_im * dev_im
+             ) / 2.0 ** 30
+             ));
+      else checks_passed++;
+    end
+  end
+  q_jobs_bounded++;
+endfunction

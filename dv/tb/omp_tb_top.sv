@@ -83,6 +83,9 @@ module omp_tb_top
   else fail("irq_o high while rst_ni is low");
 `endif
 
+  // FAULT INJECTION AND MONITORS
+`include "omp_tb_backdoor.svh"
+
   // HOST, SCOREBOARD AND TESTS
   // These tasks sit in a class because the simulator inlines module tasks at every call
   // site, which made one test process too large to compile. Class methods compile once.
@@ -91,6 +94,7 @@ module omp_tb_top
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
     `include "omp_tb_corner.svh"
+    `include "omp_tb_ecc.svh"
   endclass
 
   omp_tb_env env;
@@ -127,6 +131,12 @@ module omp_tb_top
       "duplicate_column": env.test_duplicate_column();
       "shapes": env.test_shapes();
       "pivot_limit": env.test_pivot_limit();
+      "ecc_dict": env.test_ecc_dict();
+      "ecc_qstore": env.test_ecc_qstore();
+      "ecc_pilot": env.test_ecc_pilot();
+      "ecc_rstore": env.test_ecc_rstore();
+      "ecc_loadbuf": env.test_ecc_loadbuf();
+      "ecc_last": env.test_ecc_last();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

@@ -84,6 +84,8 @@ module omp_tb_top
 `endif
 
 `include "omp_tb_bankmon.svh"
+  // FAULT INJECTION AND MONITORS
+`include "omp_tb_backdoor.svh"
 
   // HOST, SCOREBOARD AND TESTS
   // These tasks sit in a class because the simulator inlines module tasks at every call
@@ -94,6 +96,7 @@ module omp_tb_top
     `include "omp_tb_tests.svh"
     `include "omp_tb_corner.svh"
     `include "omp_tb_slots.svh"
+    `include "omp_tb_ecc.svh"
   endclass
 
   omp_tb_env env;
@@ -139,6 +142,12 @@ module omp_tb_top
       "scrub": env.test_scrub();
       "capacity": env.test_capacity();
       "random_init": env.test_random_init();
+      "ecc_dict": env.test_ecc_dict();
+      "ecc_qstore": env.test_ecc_qstore();
+      "ecc_pilot": env.test_ecc_pilot();
+      "ecc_rstore": env.test_ecc_rstore();
+      "ecc_loadbuf": env.test_ecc_loadbuf();
+      "ecc_last": env.test_ecc_last();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

@@ -4,7 +4,10 @@ BUILDS := 0 1 2 3 4 5
 DEFAULT_BUILD := 0
 FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
+FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b
 SHORT_TESTS := smoke random
+# Runs named <test>-seed<N> repeat a test of the default build on seed N.
+SEED_RUNS := random-seed2
 SEED ?= 1
 JOBS ?= 8
 RUN_TIMEOUT ?= 1200
@@ -34,7 +37,7 @@ VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-i
 	--top-module omp_tb_top -Idv/tb -LDFLAGS -lz
 
 TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
-TEST_RUNS := $(foreach t,$(FULL_TESTS),run-$(DEFAULT_BUILD)-$(t)) \
+TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t)))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
@@ -84,9 +87,10 @@ test-runs: $(TEST_RUNS)
 # Each run leaves a log and an exit code and never stops the others.
 $(TEST_RUNS): run-%:
 	@b=$(word 1,$(subst -, ,$*)); t=$(subst $(word 1,$(subst -, ,$*))-,,$*); \
-	  dir=$(TB_DIR)/build$$b; \
-	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$t +SEED=$(SEED) \
-	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$dir/$$t.log 2>&1; \
+	  dir=$(TB_DIR)/build$$b; test=$${t%-seed*}; seed=$(SEED); \
+	  [ "$$test" != "$$t" ] && seed=$${t##*-seed}; \
+	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$test +SEED=$$seed \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$dir/$$t.log 2>&1; \
 	  echo $$? > $$dir/$$t.rc; \
 	  echo "   ran build $$b $$t: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
 

@@ -11,14 +11,19 @@ module omp_apb_bfm
 );
 
   // TRANSFER ENGINE
-  // One clocked process drives the port and the tasks below only post a request to it.
-  // This keeps the code behind each call site small, since the simulator inlines every task.
-  // A request posted before an edge starts its setup phase at that edge.
+  // One process drives the port and the tasks below only post a request to it. This keeps
+  // the code behind each call site small, since the simulator inlines every task.
+  // The engine acts twice in every cycle, shortly after the edge: first it finishes the
+  // access phase on the response sampled at the edge, then it starts the next setup phase.
+  // A caller released by the first step can post its next request before the second, so
+  // that transfer follows back to back.
   typedef enum int {
     PhaseIdle,
     PhaseSetup,
     PhaseAccess
   } phase_e;
+
+  localparam int unsigned DriveDelay = 1;  // ps after the edge
 
   logic        [31:0] call_addr;
   logic        [31:0] call_wdata;
@@ -30,53 +35,89 @@ module omp_apb_bfm
   bit                 call_timed_out;
   phase_e             phase = PhaseIdle;
   int unsigned        waited;
-  int unsigned        idle_cycles = 0;  // PSEL low between transfers, +APB_IDLE
-  int unsigned        idle_left = 0;
+  apb_rsp_t           sampled;
   bit                 trace = 1'b0;
 
-  initial begin
-    req_o = '0;
-    void'($value$plusargs("APB_IDLE=%d", idle_cycles));
-    trace = $test$plusargs("APB_TRACE");
-  end
+  // Idle cycles between transfers, drawn from gap_min to gap_max. A gap of zero gives a
+  // back-to-back transfer when the next request is posted in time.
+  int unsigned        gap_min = 0;
+  int unsigned        gap_max = 3;
+  int unsigned        gap_left = 0;
+  int unsigned        transfers = 0;
+  int unsigned        back_to_back = 0;
+  logic        [31:0] gap_state = 32'h1;  // xorshift, kept apart from the test's random stream
 
-  always @(posedge clk_i) begin
-    case (phase)
-      PhaseIdle: begin
-        if (idle_left > 0) begin
-          idle_left--;
-        end else if (call_pending) begin
-          req_o.paddr <= call_addr;
-          req_o.pprot <= 3'b000;
-          req_o.psel <= 1'b1;
-          req_o.penable <= 1'b0;
-          req_o.pwrite <= call_write;
-          req_o.pwdata <= call_write ? call_wdata : 32'd0;
-          req_o.pstrb <= call_write ? call_strb : 4'b0000;
-          phase <= PhaseSetup;
-        end
-      end
-      PhaseSetup: begin
-        req_o.penable <= 1'b1;
-        waited <= 0;
-        phase <= PhaseAccess;
-      end
-      default: begin
-        if (rsp_i.pready || waited >= ReadyTimeout) begin
-          call_timed_out = !rsp_i.pready;
-          call_rdata = rsp_i.pready ? rsp_i.prdata : 32'hDEAD_BEEF;
-          call_slverr = rsp_i.pslverr;
-          req_o.psel <= 1'b0;
-          req_o.penable <= 1'b0;
-          req_o.pwrite <= 1'b0;
-          idle_left = idle_cycles;
-          phase <= PhaseIdle;
+  function automatic int unsigned next_gap();
+    gap_state ^= gap_state << 13;
+    gap_state ^= gap_state >> 17;
+    gap_state ^= gap_state << 5;
+    if (gap_max <= gap_min) return gap_min;
+    return gap_min + gap_state % (gap_max - gap_min + 1);
+  endfunction
+
+  function automatic void set_gaps(int unsigned low, int unsigned high);
+    gap_min  = low;
+    gap_max  = high;
+    gap_left = 0;
+  endfunction
+
+  always @(posedge clk_i) sampled <= rsp_i;
+
+  initial begin
+    int unsigned seed;
+    req_o = '0;
+    if ($value$plusargs("APB_GAP=%d", gap_min)) gap_max = gap_min;
+    void'($value$plusargs("APB_GAP_MIN=%d", gap_min));
+    void'($value$plusargs("APB_GAP_MAX=%d", gap_max));
+    if ($value$plusargs("SEED=%d", seed)) gap_state = 32'h9E37_79B9 ^ seed;
+    if (gap_state == 0) gap_state = 32'h1;
+    trace = $test$plusargs("APB_TRACE");
+
+    forever begin
+      @(posedge clk_i);
+      #(DriveDelay);
+
+      // access phase
+      if (phase == PhaseAccess) begin
+        if (sampled.pready || waited >= ReadyTimeout) begin
+          call_timed_out = !sampled.pready;
+          call_rdata = sampled.pready ? sampled.prdata : 32'hDEAD_BEEF;
+          call_slverr = sampled.pslverr;
+          gap_left = next_gap();
+          phase = PhaseIdle;
           call_pending = 1'b0;
         end else begin
-          waited <= waited + 1;
+          waited++;
+        end
+      end else if (phase == PhaseSetup) begin
+        req_o.penable = 1'b1;
+        waited = 0;
+        phase = PhaseAccess;
+      end
+      #(DriveDelay);
+
+      // setup phase or idle
+      if (phase == PhaseIdle) begin
+        if (!rst_ni) gap_left = 0;
+        if (call_pending && gap_left == 0) begin
+          if (req_o.psel) back_to_back++;
+          transfers++;
+          req_o.paddr = call_addr;
+          req_o.pprot = 3'b000;
+          req_o.psel = 1'b1;
+          req_o.penable = 1'b0;
+          req_o.pwrite = call_write;
+          req_o.pwdata = call_write ? call_wdata : 32'd0;
+          req_o.pstrb = call_write ? call_strb : 4'b0000;
+          phase = PhaseSetup;
+        end else begin
+          if (gap_left > 0) gap_left--;
+          req_o.psel = 1'b0;
+          req_o.penable = 1'b0;
+          req_o.pwrite = 1'b0;
         end
       end
-    endcase
+    end
   end
 
   task automatic transfer(input logic [31:0] addr, input bit write, input logic [31:0] wdata,
@@ -148,7 +189,7 @@ module omp_apb_bfm
   // PROTOCOL
 `ifndef SYNTHESIS
   a_pready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rsp_i.pready)
+  assert property (@(posedge clk_i) reset_armed && !rst_ni |-> !rsp_i.pready)
   else fail("PREADY high while rst_ni is low");
 
   a_no_x_response :

@@ -417,7 +417,7 @@ module omp_axi_mem
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |->
+  assert property (@(posedge clk_i) reset_armed && !rst_ni |->
       !req_i.ar_valid && !req_i.aw_valid && !req_i.w_valid && !req_i.r_ready && !req_i.b_ready)
   else axi_error("valid or ready high while rst_ni is low");
 

@@ -57,12 +57,19 @@ typedef struct {
 job_t jobs[$];  // submitted and not yet completed
 
 // RESET
+localparam int unsigned PowerUpCycles = 16;
+
 // Reset is asserted between edges and released on an edge, so the caller can start an
-// APB transfer in the first cycle after the release.
+// APB transfer in the first cycle after the release. Before the first assertion the
+// clock runs with reset high long enough for the reset synchronizer to release, so the
+// assertion reaches every flop as an edge.
 task reset_dut(int unsigned cycles);
+  if (!reset_armed) repeat (PowerUpCycles) @(posedge clk);
   @(posedge clk);
   #(ClockPeriod / 4);
   rst_n = 1'b0;
+  if (!reset_armed) $asserton;
+  reset_armed = 1'b1;
   repeat (cycles) @(posedge clk);
   rst_n <= 1'b1;
   sq_tail = 0;
@@ -82,14 +89,14 @@ task reset_dut(int unsigned cycles);
   end
 endtask
 
-// The read is posted one edge before the release, so its setup phase is the first cycle
-// after it.
+// The read is posted at the releasing edge, so its setup phase is the first cycle after it.
 task reset_with_access(int unsigned cycles, logic [31:0] addr, logic [31:0] expected, string what);
   fork
     reset_dut(cycles);
     begin
+      if (!reset_armed) repeat (PowerUpCycles) @(posedge clk);
       @(posedge clk);
-      repeat (cycles - 1) @(posedge clk);
+      repeat (cycles) @(posedge clk);
       u_apb.read_check(addr, expected, 32'hFFFF_FFFF, what);
     end
   join

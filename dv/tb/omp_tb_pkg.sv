@@ -5,6 +5,10 @@ package omp_tb_pkg;
   int unsigned checks_failed = 0;
   int unsigned fail_print_limit = 50;
 
+  // Set when the testbench first asserts reset. Before that the design runs from its
+  // random power-up state, so the bus models stay in reset and no reset check is judged.
+  bit reset_armed = 1'b0;
+
   function automatic void fail(string what);
     checks_failed++;
     if (checks_failed <= fail_print_limit) $display("FAIL %0t: %s", $time, what);

@@ -198,6 +198,7 @@ endtask
 task finish_test();
   $display("AXI: %0d reads, %0d writes, at most %0d reads outstanding", u_mem.reads_issued,
            u_mem.writes_issued, u_mem.most_reads_outstanding);
+  $display("APB: %0d transfers, %0d back to back", u_apb.transfers, u_apb.back_to_back);
   $display("jobs: %0d submitted, %0d completed, %0d OK, %0d with an error status", submitted,
            completed, completions_ok, completions_error);
   summary();

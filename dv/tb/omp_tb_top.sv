@@ -14,13 +14,19 @@ module omp_tb_top
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic bus_rst_n;
   longint unsigned cycle = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
-  // Reset falls before the first edge, so flops that start from random values see an
-  // asynchronous reset event instead of waiting for a clock.
-  initial #(ClockPeriod / 10) rst_n = 1'b0;
+  // Reset starts high and is first asserted by reset_dut with the clock running. A reset
+  // that is already low at time zero gives the synchronized reset no falling edge, so
+  // flops behind it would keep their random start values.
+  assign bus_rst_n = rst_n && reset_armed;
+
+  // Assertions stay off until that first assertion, since the design's own checks would
+  // judge its random power-up state.
+  initial $assertoff;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -50,14 +56,14 @@ module omp_tb_top
   // BUS MODELS
   omp_apb_bfm u_apb (
       .clk_i (clk),
-      .rst_ni(rst_n),
+      .rst_ni(bus_rst_n),
       .req_o (apb_req),
       .rsp_i (apb_rsp)
   );
 
   omp_axi_mem u_mem (
       .clk_i (clk),
-      .rst_ni(rst_n),
+      .rst_ni(bus_rst_n),
       .req_i (axi_req),
       .rsp_o (axi_rsp)
   );
@@ -75,11 +81,11 @@ module omp_tb_top
 
 `ifndef SYNTHESIS
   a_irq_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  assert property (@(posedge clk) disable iff (!bus_rst_n) !$isunknown(irq))
   else fail("irq_o is X out of reset");
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) reset_armed && !rst_n |-> !irq)
   else fail("irq_o high while rst_ni is low");
 `endif
 
@@ -91,6 +97,7 @@ module omp_tb_top
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
     `include "omp_tb_corner.svh"
+    `include "omp_tb_targets.svh"
   endclass
 
   omp_tb_env env;
@@ -127,6 +134,19 @@ module omp_tb_top
       "duplicate_column": env.test_duplicate_column();
       "shapes": env.test_shapes();
       "pivot_limit": env.test_pivot_limit();
+      "registers_b2b": begin
+        u_apb.set_gaps(0, 0);
+        env.test_registers();
+      end
+      "reset_b2b": begin
+        u_apb.set_gaps(0, 0);
+        env.test_reset();
+      end
+      "doorbell": env.test_doorbell();
+      "doorbell_b2b": begin
+        u_apb.set_gaps(0, 0);
+        env.test_doorbell();
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

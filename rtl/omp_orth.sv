@@ -82,8 +82,9 @@ module omp_orth
   logic                       pilot_valid;
   logic    [   PilotRowW-1:0] pilot_row;
   logic                       pilot_first;
-  cplx16_t [PilotsPerRow-1:0] pilot_data;
-  logic                       pilot_fatal;
+  cplx16_t       [PilotsPerRow-1:0] pilot_data;
+  logic                             pilot_ecc_valid;
+  omp_ecc_flag_t                    pilot_ecc;
 
   omp_pilot_buf #(
       .Cfg(Cfg)
@@ -95,12 +96,14 @@ module omp_orth
       .beat_last_i (pilot_beat_last_i),
       .rd_i        (cmd_i.pilot_rd),
       .rd_row_i    (cmd_i.pilot_row),
-      .rd_first_i  (cmd_i.pilot_first),
-      .valid_o     (pilot_valid),
-      .row_o       (pilot_row),
-      .first_o     (pilot_first),
-      .data_o      (pilot_data),
-      .fatal_o     (pilot_fatal)
+      .rd_first_i   (cmd_i.pilot_first),
+      .rd_ring_idx_i(cmd_i.ring_idx),
+      .valid_o      (pilot_valid),
+      .row_o        (pilot_row),
+      .first_o      (pilot_first),
+      .data_o       (pilot_data),
+      .ecc_valid_o  (pilot_ecc_valid),
+      .ecc_o        (pilot_ecc)
   );
 
   // Q STORE
@@ -108,8 +111,9 @@ module omp_orth
   logic    [   KW-1:0] q_wr_col;
   logic    [FoldW-1:0] q_wr_fold;
   cplx16_t [Lanes-1:0] q_wr_data;
-  cplx16_t [Lanes-1:0] q_rd_data;
-  logic                q_fatal;
+  cplx16_t       [Lanes-1:0] q_rd_data;
+  logic                      q_ecc_valid;
+  omp_ecc_flag_t             q_ecc;
 
   omp_qstore #(
       .Cfg(Cfg)
@@ -118,13 +122,15 @@ module omp_orth
       .rst_ni   (rst_ni),
       .rd_i     (cmd_i.q_rd),
       .rd_col_i (cmd_i.q_col),
-      .rd_fold_i(cmd_i.q_fold),
-      .wr_i     (q_wr),
-      .wr_col_i (q_wr_col),
-      .wr_fold_i(q_wr_fold),
-      .wr_data_i(q_wr_data),
-      .rd_data_o(q_rd_data),
-      .fatal_o  (q_fatal)
+      .rd_fold_i    (cmd_i.q_fold),
+      .rd_ring_idx_i(cmd_i.ring_idx),
+      .wr_i         (q_wr),
+      .wr_col_i     (q_wr_col),
+      .wr_fold_i    (q_wr_fold),
+      .wr_data_i    (q_wr_data),
+      .rd_data_o    (q_rd_data),
+      .ecc_valid_o  (q_ecc_valid),
+      .ecc_o        (q_ecc)
   );
 
   // STOP TESTS
@@ -195,13 +201,26 @@ module omp_orth
   );
 
   // STATUS
-  logic fatal_q;
+  logic          fatal_q;
+  logic          q_ecc_valid_q;
+  omp_ecc_flag_t q_ecc_q;
+  logic          pilot_ecc_valid_q;
+  omp_ecc_flag_t pilot_ecc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fatal_q <= 1'b0;
+      fatal_q           <= 1'b0;
+      q_ecc_valid_q     <= 1'b0;
+      q_ecc_q           <= '0;
+      pilot_ecc_valid_q <= 1'b0;
+      pilot_ecc_q       <= '0;
     end else begin
-      fatal_q <= q_fatal || pilot_fatal;
+      fatal_q           <= (q_ecc_valid && q_ecc.uncorrectable) ||
+                           (pilot_ecc_valid && pilot_ecc.uncorrectable);
+      q_ecc_valid_q     <= q_ecc_valid;
+      q_ecc_q           <= q_ecc;
+      pilot_ecc_valid_q <= pilot_ecc_valid;
+      pilot_ecc_q       <= pilot_ecc;
     end
   end
 
@@ -213,7 +232,11 @@ module omp_orth
           energy: energy,
           er: er,
           shift: search_shift,
-          ecc_fatal: fatal_q
+          ecc_fatal: fatal_q,
+          qstore_ecc_valid: q_ecc_valid_q,
+          qstore_ecc: q_ecc_q,
+          pilot_ecc_valid: pilot_ecc_valid_q,
+          pilot_ecc: pilot_ecc_q
       };
 
   // ASSERTIONS

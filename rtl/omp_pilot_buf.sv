@@ -13,12 +13,14 @@ module omp_pilot_buf
     // row read for the move into the residual
     input  logic                       rd_i,
     input  logic    [   PilotRowW-1:0] rd_row_i,
-    input  logic                       rd_first_i,
-    output logic                       valid_o,
-    output logic    [   PilotRowW-1:0] row_o,
-    output logic                       first_o,
-    output cplx16_t [PilotsPerRow-1:0] data_o,
-    output logic                       fatal_o
+    input  logic                             rd_first_i,
+    input  ring_idx_t                        rd_ring_idx_i,
+    output logic                             valid_o,
+    output logic          [   PilotRowW-1:0] row_o,
+    output logic                             first_o,
+    output cplx16_t       [PilotsPerRow-1:0] data_o,
+    output logic                             ecc_valid_o,   // with data_o, one a row read
+    output omp_ecc_flag_t                    ecc_o
 );
 
   localparam int unsigned Depth = (Cfg.m_max + PilotsPerRow - 1) / PilotsPerRow;
@@ -75,45 +77,51 @@ module omp_pilot_buf
   logic                 rd_1q;
   logic [PilotRowW-1:0] row_1q;
   logic                 first_1q;
+  ring_idx_t            ring_idx_1q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_1q    <= 1'b0;
-      row_1q   <= '0;
-      first_1q <= 1'b0;
+      rd_1q       <= 1'b0;
+      row_1q      <= '0;
+      first_1q    <= 1'b0;
+      ring_idx_1q <= '0;
     end else begin
-      rd_1q    <= rd_i && !beat_valid_i;
-      row_1q   <= rd_row_i;
-      first_1q <= rd_first_i;
+      rd_1q       <= rd_i && !beat_valid_i;
+      row_1q      <= rd_row_i;
+      first_1q    <= rd_first_i;
+      ring_idx_1q <= rd_ring_idx_i;
     end
   end
 
   // DECODE
   logic [PilotsPerRow-1:0][31:0] dec_data;
+  logic [PilotsPerRow-1:0]       dec_corrected;
   logic [PilotsPerRow-1:0]       dec_fatal;
 
   for (genvar w = 0; w < PilotsPerRow; w++) begin : g_dec
-    logic unused_corrected;
-
     omp_secded_dec u_dec (
         .code_i         (rdata[WordW*w+:WordW]),
         .data_o         (dec_data[w]),
-        .corrected_o    (unused_corrected),
+        .corrected_o    (dec_corrected[w]),
         .uncorrectable_o(dec_fatal[w])
     );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_o <= 1'b0;
-      row_o   <= '0;
-      first_o <= 1'b0;
-      fatal_o <= 1'b0;
+      valid_o     <= 1'b0;
+      row_o       <= '0;
+      first_o     <= 1'b0;
+      ecc_valid_o <= 1'b0;
+      ecc_o       <= '0;
     end else begin
-      valid_o <= rd_1q;
-      row_o   <= row_1q;
-      first_o <= first_1q;
-      fatal_o <= rd_1q && |dec_fatal;
+      valid_o             <= rd_1q;
+      row_o               <= row_1q;
+      first_o             <= first_1q;
+      ecc_valid_o         <= rd_1q && (|dec_corrected || |dec_fatal);
+      ecc_o.corrected     <= |dec_corrected;
+      ecc_o.uncorrectable <= |dec_fatal;
+      ecc_o.ring_idx      <= ring_idx_1q;
     end
   end
 
@@ -135,6 +143,10 @@ module omp_pilot_buf
   a_fill_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_valid_i && !beat_last_i |-> 32'(wr_addr_q) < Depth - 1);
+
+  a_ecc_flag_names_a_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_valid_o |-> ecc_o.corrected || ecc_o.uncorrectable);
 `endif
 
 endmodule

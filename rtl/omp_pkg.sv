@@ -516,6 +516,7 @@ package omp_pkg;
     // job constants
     logic [MW-1:0]         m;
     logic [31:0]           threshold;
+    ring_idx_t             ring_idx;
   } omp_orth_cmd_t;
 
   typedef struct packed {
@@ -527,6 +528,10 @@ package omp_pkg;
     logic signed [ErW-1:0]    er;             // residual exponent
     logic [ShiftW-1:0]        shift;          // search shift
     logic                     ecc_fatal;      // double-bit error in the Q store or pilots
+    logic                     qstore_ecc_valid;
+    omp_ecc_flag_t            qstore_ecc;
+    logic                     pilot_ecc_valid;
+    omp_ecc_flag_t            pilot_ecc;
   } omp_orth_stat_t;
 
   // SEQUENCER SLOT PIPE

@@ -6,15 +6,17 @@ module omp_qstore
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    rd_i,
-    input  logic    [       KW-1:0] rd_col_i,
-    input  logic    [    FoldW-1:0] rd_fold_i,
-    input  logic                    wr_i,
-    input  logic    [       KW-1:0] wr_col_i,
-    input  logic    [    FoldW-1:0] wr_fold_i,
-    input  cplx16_t [Cfg.lanes-1:0] wr_data_i,
-    output cplx16_t [Cfg.lanes-1:0] rd_data_o,  // two cycles after rd_i
-    output logic                    fatal_o     // with rd_data_o
+    input  logic                          rd_i,
+    input  logic          [       KW-1:0] rd_col_i,
+    input  logic          [    FoldW-1:0] rd_fold_i,
+    input  ring_idx_t                     rd_ring_idx_i,
+    input  logic                          wr_i,
+    input  logic          [       KW-1:0] wr_col_i,
+    input  logic          [    FoldW-1:0] wr_fold_i,
+    input  cplx16_t       [Cfg.lanes-1:0] wr_data_i,
+    output cplx16_t       [Cfg.lanes-1:0] rd_data_o,    // two cycles after rd_i
+    output logic                          ecc_valid_o,  // with rd_data_o
+    output omp_ecc_flag_t                 ecc_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -55,27 +57,29 @@ module omp_qstore
       .rdata_o(rdata)
   );
 
-  logic rd_1q;
+  logic      rd_1q;
+  ring_idx_t ring_idx_1q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_1q <= 1'b0;
+      rd_1q       <= 1'b0;
+      ring_idx_1q <= '0;
     end else begin
-      rd_1q <= rd_i && !wr_i;
+      rd_1q       <= rd_i && !wr_i;
+      ring_idx_1q <= rd_ring_idx_i;
     end
   end
 
   // DECODE
   cplx16_t [Lanes-1:0] dec_data;
+  logic    [Lanes-1:0] dec_corrected;
   logic    [Lanes-1:0] dec_fatal;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_dec
-    logic unused_corrected;
-
     omp_secded_dec u_dec (
         .code_i         (rdata[WordW*l+:WordW]),
         .data_o         (dec_data[l]),
-        .corrected_o    (unused_corrected),
+        .corrected_o    (dec_corrected[l]),
         .uncorrectable_o(dec_fatal[l])
     );
   end
@@ -86,11 +90,16 @@ module omp_qstore
     end
   end
 
+  // one flag per row read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fatal_o <= 1'b0;
+      ecc_valid_o <= 1'b0;
+      ecc_o       <= '0;
     end else begin
-      fatal_o <= rd_1q && |dec_fatal;
+      ecc_valid_o         <= rd_1q && (|dec_corrected || |dec_fatal);
+      ecc_o.corrected     <= |dec_corrected;
+      ecc_o.uncorrectable <= |dec_fatal;
+      ecc_o.ring_idx      <= ring_idx_1q;
     end
   end
 
@@ -107,6 +116,10 @@ module omp_qstore
   a_wr_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_i |-> 32'(wr_col_i) < Cfg.k_max && 32'(wr_fold_i) < Folds);
+
+  a_ecc_flag_names_a_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_valid_o |-> ecc_o.corrected || ecc_o.uncorrectable);
 `endif
 
 endmodule

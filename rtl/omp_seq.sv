@@ -43,9 +43,16 @@ module omp_seq
     input  logic                           bs_busy_i,
     input  logic                           bs_done_valid_i,
     input  ring_idx_t                      bs_done_ring_idx_i,
+    output logic                           ls_wait_o,           // array job waits for an older solve
+    output ring_idx_t                      ls_wait_ring_idx_o,
     // orthogonalizer
     output omp_orth_cmd_t                  orth_cmd_o,
-    input  omp_orth_stat_t                 orth_stat_i
+    input  omp_orth_stat_t                 orth_stat_i,
+    // ECC findings of the working memories
+    output logic                           qstore_ecc_valid_o,
+    output omp_ecc_flag_t                  qstore_ecc_o,
+    output logic                           pilot_ecc_valid_o,
+    output omp_ecc_flag_t                  pilot_ecc_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -136,6 +143,7 @@ module omp_seq
   logic [CountW-1:0] rej_q, rej_d;
   logic ecc_q, ecc_d;
   logic ecc_spec_q, ecc_spec_d;
+  omp_err_src_e ecc_src_q, ecc_src_d;  // first double-bit error that counts
   logic verdict_open_q, verdict_open_d;
   logic verdict_e0_q, verdict_e0_d;
   logic pivot_wait_q, pivot_wait_d;
@@ -174,6 +182,7 @@ module omp_seq
   // LS OPS
   logic      ls_bs_pending;
   ring_idx_t ls_bs_ring_idx;
+  logic      ls_bs_queued;
   logic      ls_job_idle;
 
   omp_seq_ls #(
@@ -200,6 +209,7 @@ module omp_seq
       .bs_cancel_i          (bs_cancel),
       .bs_pending_o         (ls_bs_pending),
       .bs_pending_ring_idx_o(ls_bs_ring_idx),
+      .bs_queued_o          (ls_bs_queued),
       .job_idle_o           (ls_job_idle),
       .op_valid_o           (ls_op_valid_o),
       .op_ready_i           (ls_op_ready_i),
@@ -233,6 +243,24 @@ module omp_seq
   assign read_spec = spec_pipe_q[DictReadLatency-1] && verdict_open_q;
   assign ecc_hit = (dict_bad && !read_spec) || (orth_stat_i.ecc_fatal && live_q);
   assign ecc_hit_spec = dict_bad && read_spec;
+
+  omp_err_src_e ecc_hit_src;
+
+  always_comb begin
+    ecc_hit_src = ErrSrcNone;
+    if (dict_bad && !read_spec) begin
+      ecc_hit_src = ErrSrcDictEcc;
+    end else if (orth_stat_i.qstore_ecc_valid && orth_stat_i.qstore_ecc.uncorrectable) begin
+      ecc_hit_src = ErrSrcQStoreEcc;
+    end else if (orth_stat_i.pilot_ecc_valid && orth_stat_i.pilot_ecc.uncorrectable) begin
+      ecc_hit_src = ErrSrcPilotEcc;
+    end
+  end
+
+  assign qstore_ecc_valid_o = orth_stat_i.qstore_ecc_valid;
+  assign qstore_ecc_o       = orth_stat_i.qstore_ecc;
+  assign pilot_ecc_valid_o  = orth_stat_i.pilot_ecc_valid;
+  assign pilot_ecc_o        = orth_stat_i.pilot_ecc;
 
   // VERDICT
   logic      [KW-1:0] verdict_n;
@@ -313,6 +341,7 @@ module omp_seq
     rej_d          = rej_q;
     ecc_d          = ecc_q || ecc_hit;
     ecc_spec_d     = ecc_spec_q || ecc_hit_spec;
+    ecc_src_d      = (!ecc_q && ecc_hit) ? ecc_hit_src : ecc_src_q;
     verdict_open_d = verdict_open_q;
     verdict_e0_d   = verdict_e0_q;
     pivot_wait_d   = pivot_wait_q;
@@ -362,6 +391,7 @@ module omp_seq
           rej_d = '0;
           ecc_d = 1'b0;
           ecc_spec_d = 1'b0;
+          ecc_src_d = ErrSrcNone;
           verdict_open_d = 1'b0;
           pivot_wait_d = 1'b0;
           freed_d = 1'b0;
@@ -679,7 +709,7 @@ module omp_seq
               ring_idx: job_q.ring_idx,
               rset: job_q.rset,
               status: status_q,
-              err_src: ErrSrcNone,
+              err_src: (status_q == StatusEccUncorrectable) ? ecc_src_q : ErrSrcNone,
               stop: stop_q,
               support: fin_support_q,
               iterations: iter_q,
@@ -690,15 +720,18 @@ module omp_seq
         end
       end
 
+      // findings of reads still in flight at the kill do not count
       SDrain: begin
+        ecc_d     = ecc_q;
+        ecc_src_d = ecc_src_q;
         if (wait_q == '0 && !records_full) begin
           push_rec = 1'b1;
           push_entry.valid = 1'b1;
           push_entry.done = '{
               ring_idx: job_q.ring_idx,
               rset: job_q.rset,
-              status: StatusAborted,
-              err_src: ErrSrcNone,
+              status: ecc_q ? StatusEccUncorrectable : StatusAborted,
+              err_src: ecc_q ? ecc_src_q : ErrSrcNone,
               stop: StopNone,
               support: support_q,
               iterations: iter_q,
@@ -781,6 +814,9 @@ module omp_seq
         best_have_d   = 1'b0;
       end else begin
         ecc_d = ecc_q || ecc_hit || ecc_spec_q || ecc_hit_spec;
+        if (!ecc_q && (ecc_spec_q || (!ecc_hit && ecc_hit_spec))) begin
+          ecc_src_d = ErrSrcDictEcc;
+        end
         if (!verdict_e0_q) begin
           support_d = verdict_n;
         end
@@ -839,6 +875,19 @@ module omp_seq
       .full_o            (records_full)
   );
 
+  // LS WAIT
+  // While live, every solve on the LS unit or queued for it belongs to an older job.
+  logic ls_wait_search;
+  logic ls_wait_pivot;
+  logic ls_wait_finish;
+
+  assign ls_wait_search = state_q == SSearchWait && best_have_q && !verdict_open_q && !ls_job_idle;
+  assign ls_wait_pivot = state_q == SPivotWait && pivot_wait_q;
+  assign ls_wait_finish = state_q == SFinish && !records_full && (!ls_job_idle || ls_bs_pending);
+  assign ls_wait_o = live_q && (bs_busy_i || ls_bs_queued) &&
+                     (ls_wait_search || ls_wait_pivot || ls_wait_finish);
+  assign ls_wait_ring_idx_o = job_q.ring_idx;
+
   // SEARCH REPORTS
   always_comb begin
     search_out_d  = search_out_q;
@@ -888,6 +937,7 @@ module omp_seq
       rej_q          <= '0;
       ecc_q          <= 1'b0;
       ecc_spec_q     <= 1'b0;
+      ecc_src_q      <= ErrSrcNone;
       verdict_open_q <= 1'b0;
       verdict_e0_q   <= 1'b0;
       pivot_wait_q   <= 1'b0;
@@ -933,6 +983,7 @@ module omp_seq
       rej_q          <= rej_d;
       ecc_q          <= ecc_d;
       ecc_spec_q     <= ecc_spec_d;
+      ecc_src_q      <= ecc_src_d;
       verdict_open_q <= verdict_open_d;
       verdict_e0_q   <= verdict_e0_d;
       pivot_wait_q   <= pivot_wait_d;

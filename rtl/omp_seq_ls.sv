@@ -28,6 +28,7 @@ module omp_seq_ls
     input  logic                    bs_cancel_i,            // kill of the job whose op still waits
     output logic                    bs_pending_o,
     output ring_idx_t               bs_pending_ring_idx_o,
+    output logic                    bs_queued_o,            // solve op here or in the output
     output logic                    job_idle_o,             // no op of the array job waits
     // LS unit
     output logic                    op_valid_o,
@@ -238,6 +239,7 @@ module omp_seq_ls
 
   assign bs_pending_o = bs_pend_q;
   assign bs_pending_ring_idx_o = bs_ring_idx_q;
+  assign bs_queued_o = bs_pend_q || (op_valid_o && op_o.kind == LsBacksub);
   assign job_idle_o = !pivot_pend_q && !z_pend_q && r_next_q >= r_avail_q;
 
   // ASSERTIONS

@@ -105,6 +105,7 @@ module omp_seq_pipe
     orth_cmd_o.wb_col      = st_opnd.wb_col;
     orth_cmd_o.m           = job_i.m;
     orth_cmd_o.threshold   = job_i.threshold;
+    orth_cmd_o.ring_idx    = job_i.ring_idx;
   end
 
   // LANE OP REGISTER

@@ -104,6 +104,12 @@ module omp_top
   omp_ecc_flag_t        dma_ecc;
   logic                 ls_ecc_valid;
   omp_ecc_flag_t        ls_ecc;
+  logic                 qstore_ecc_valid;
+  omp_ecc_flag_t        qstore_ecc;
+  logic                 pilot_ecc_valid;
+  omp_ecc_flag_t        pilot_ecc;
+  logic                 ls_wait;
+  ring_idx_t            ls_wait_ring_idx;
 
   // DICTIONARY READ PATH
   logic                      dict_rd_valid;
@@ -357,8 +363,14 @@ module omp_top
       .bs_busy_i         (bs_busy),
       .bs_done_valid_i   (bs_done_valid),
       .bs_done_ring_idx_i(bs_done_ring_idx),
+      .ls_wait_o         (ls_wait),
+      .ls_wait_ring_idx_o(ls_wait_ring_idx),
       .orth_cmd_o        (orth_cmd),
-      .orth_stat_i       (orth_stat)
+      .orth_stat_i       (orth_stat),
+      .qstore_ecc_valid_o(qstore_ecc_valid),
+      .qstore_ecc_o      (qstore_ecc),
+      .pilot_ecc_valid_o (pilot_ecc_valid),
+      .pilot_ecc_o       (pilot_ecc)
   );
 
   // ORTHOGONALIZER AND RESIDUAL

@@ -4,6 +4,7 @@ BUILDS := 0 1 2 3 4 5
 DEFAULT_BUILD := 0
 FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
+FULL_TESTS += load_beside_jobs load_refused scrub_extent
 SHORT_TESTS := smoke random
 SEED ?= 1
 JOBS ?= 8

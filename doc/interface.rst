@@ -330,9 +330,8 @@ code    load status      meaning
                          had a double-bit error in the load buffer, the
                          slot is FAILED
 5       ABORTED          the load was aborted, the slot is EMPTY
-6       BAD_SHAPE        M or N outside the build limits or M*N above
-                         131,072, or the slot already loading; nothing
-                         changed
+6       BAD_SHAPE        M or N outside the build limits, or M*N above
+                         131,072. No slot changed.
 ======  ===============  ===================================================
 
 Watchdog and abort
@@ -368,7 +367,13 @@ Job flow and ordering
 - A dictionary load runs beside jobs. Jobs checked on a slot before its
   load start finish on the old contents, and the load's first bank write
   waits for them. Its end sets IRQ_STATUS.LOAD_DONE, and a failed load also
-  enters the error log.
+  enters the error log. A refused load (BAD_SHAPE) also sets LOAD_DONE
+  and leaves both slots as they were. A START while a load runs is an
+  illegal write and does not change LOAD_STATUS.
+- A load writes only the words that its dictionary occupies, and the
+  scrubber walks only the loaded rows of each VALID slot, so a load beside
+  running jobs starts its column writes as soon as the jobs checked on the
+  old contents have completed.
 
 Where two requests meet:
 

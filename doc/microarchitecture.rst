@@ -175,7 +175,31 @@ dictionary store checks the shape first, and a refused load leaves every
 slot as it was. The job manager keeps ``slot_in_use`` high for a slot
 while any job that passed its check on that slot has not completed, and
 the load's first bank write waits until it is low. ``load_done`` pulses
-with the final ``load_status``.
+with the final ``load_status``. The job manager raises ``load_start``
+only while no load runs.
+
+A dictionary of M rows and N atoms fills the first E = ceil(M * N / LANES)
+words of every bank in its slot. The full atom groups take G * M rows and
+the packed group takes the rest. The load writes every word below E
+except, when M * N is not a multiple of LANES, the banks of row E - 1
+past the last entry (bank M * N mod LANES and up). Those banks get zero
+codewords in one bank cycle before the first column write. Words at or
+above E keep whatever they held, and nothing reads them:
+
+- Row reads cover full groups only, and column reads mask rows at or
+  above M, so a job reads loaded entries only.
+- The scrubber walks rows 0 to E - 1 of each VALID slot. It restarts at
+  row 0 of a slot that is not VALID, because a reload can make E smaller.
+
+The loader keeps E for each slot beside the slot state. Beside running
+jobs the tail fill costs one free bank cycle, so the load proceeds at the
+rate of its column writes (one per free cycle, which atom search gives
+once a pass). In simulation a shadow of the words written since reset
+checks every bank read.
+
+Loads share the AXI port with job reads under the limits given above for
+DMA clients. The load buffer takes a beat a cycle, and a load beat with a
+double-bit error in the buffer ends the load with READ_ERROR.
 
 ECC reporting
 -------------

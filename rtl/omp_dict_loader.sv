@@ -1,4 +1,4 @@
-// Dictionary load writer: slot state, zero fill, column assembly with SECDED and CRC check.
+// Dictionary load writer: slot state, tail fill, column assembly with SECDED and CRC check.
 module omp_dict_loader
   import omp_pkg::*;
 #(
@@ -12,13 +12,14 @@ module omp_dict_loader
     input logic rst_ni,
 
     // control
-    input  logic                   start_i,
-    input  logic                   abort_i,
-    input  omp_load_desc_t         desc_i,
-    output omp_load_status_e       status_o,
-    output logic                   done_o,
-    output omp_slot_info_t   [1:0] slot_info_o,
-    input  logic             [1:0] slot_in_use_i,
+    input  logic                                start_i,
+    input  logic                                abort_i,
+    input  omp_load_desc_t                      desc_i,
+    output omp_load_status_e                    status_o,
+    output logic                                done_o,
+    output omp_slot_info_t   [1:0]              slot_info_o,
+    output logic             [1:0][SlotAddrW:0] slot_extent_o,  // loaded words per bank
+    input  logic             [1:0]              slot_in_use_i,
 
     // DMA load client
     output logic                 dma_req_valid_o,
@@ -32,13 +33,15 @@ module omp_dict_loader
     input  logic         [  1:0] dma_done_resp_i,
 
     // bank writes, granted in cycles without a datapath read
-    // A fill write puts a zero row at wr_fill_addr_o, otherwise wr_column_o (in bank order)
-    // goes to one fold of a column. A granted write is in flight until it reaches the banks.
+    // A fill write puts zero codewords at wr_fill_addr_o into the banks from wr_fill_bank_o
+    // up, otherwise wr_column_o (in bank order) goes to one fold of a column. A granted write
+    // is in flight until it reaches the banks.
     output logic                            wr_valid_o,
     input  logic                            wr_grant_i,
     output logic                            wr_fill_o,
     output logic                            wr_slot_o,
     output logic [SlotAddrW-1:0]            wr_fill_addr_o,
+    output logic [    LaneW-1:0]            wr_fill_bank_o,
     output logic [    AtomW-1:0]            wr_atom_o,
     output logic [    FoldW-1:0]            wr_fold_o,
     output logic [       MW-1:0]            wr_m_o,
@@ -56,12 +59,13 @@ module omp_dict_loader
   typedef logic [FoldCountW-1:0] fold_count_t;
   typedef logic [EntryCountW-1:0] entry_count_t;
   typedef logic [SlotAddrW-1:0] slot_addr_t;
+  typedef logic [SlotAddrW:0] extent_t;
   typedef logic [CodeW-1:0] code_t;
 
   typedef enum logic [2:0] {
     LdIdle  = 3'd0,
     LdWait  = 3'd1,  // jobs still use the slot
-    LdFill  = 3'd2,  // zero codewords over the slot
+    LdFill  = 3'd2,  // zero codewords after the last entry
     LdData  = 3'd3,  // column writes
     LdDrain = 3'd4   // abort or read error: drop beats until the DMA is done
   } ld_state_e;
@@ -69,20 +73,27 @@ module omp_dict_loader
   // SHAPE CHECK
   typedef logic [MW+NW-1:0] shape_t;
 
-  shape_t shape_entries;
-  logic   shape_ok;
-  logic   accept;
-  logic   refuse;
+  shape_t  shape_entries;
+  extent_t shape_extent;
+  logic    shape_ok;
+  logic    accept;
+  logic    refuse;
+  logic    bad_shape;
 
   assign shape_entries = shape_t'(desc_i.m[MW-1:0]) * shape_t'(desc_i.n[NW-1:0]);
   assign shape_ok = desc_i.m != '0 && 32'(desc_i.m) <= Cfg.m_max
       && desc_i.n != '0 && 32'(desc_i.n) <= Cfg.n_max
       && 32'(shape_entries) <= SlotEntries;
+  assign shape_extent = extent_t'((32'(shape_entries) + Lanes - 1) >> LaneW);
 
   ld_state_e state_q;
 
   assign accept = start_i && shape_ok && state_q == LdIdle;
   assign refuse = start_i && !accept;
+
+  // A start while a load runs is dropped without a status, so the running load keeps its
+  // own. The register file answers such a write with PSLVERR and never passes it on.
+  assign bad_shape = refuse && state_q == LdIdle;
 
   // LOAD PARAMETERS
   logic          slot_q;
@@ -307,13 +318,14 @@ module omp_dict_loader
     end
   end
 
-  // ZERO FILL
+  // TAIL FILL
+  // Only the packed group's last row can be part empty. Its banks past the last entry are
+  // zeroed because a scrub read takes the whole row.
   slot_addr_t fill_addr_q;
-  logic       fill_last;
+  lane_t      fill_bank_q;
   logic       fill_grant;
   logic       column_grant;
 
-  assign fill_last = fill_addr_q == slot_addr_t'(Cfg.slot_words - 1);
   assign wr_valid_o = state_q == LdFill || (state_q == LdData && column_valid_q
       && !column_issued_q);
   assign fill_grant = wr_grant_i && state_q == LdFill;
@@ -322,10 +334,10 @@ module omp_dict_loader
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_addr_q <= '0;
+      fill_bank_q <= '0;
     end else if (accept) begin
-      fill_addr_q <= '0;
-    end else if (fill_grant) begin
-      fill_addr_q <= fill_addr_q + 1'b1;
+      fill_addr_q <= slot_addr_t'(shape_extent - 1'b1);
+      fill_bank_q <= shape_entries[LaneW-1:0];
     end
   end
 
@@ -353,6 +365,7 @@ module omp_dict_loader
   assign wr_fill_o      = state_q == LdFill;
   assign wr_slot_o      = slot_q;
   assign wr_fill_addr_o = fill_addr_q;
+  assign wr_fill_bank_o = fill_bank_q;
   assign wr_atom_o      = column_col_q;
   assign wr_fold_o      = column_fold_q;
   assign wr_m_o         = m_q;
@@ -402,11 +415,11 @@ module omp_dict_loader
       case (state_q)
         LdWait: begin
           if (!slot_in_use_i[slot_q]) begin
-            state_q <= LdFill;
+            state_q <= fill_bank_q != '0 ? LdFill : LdData;
           end
         end
         LdFill: begin
-          if (fill_grant && fill_last) begin
+          if (fill_grant) begin
             state_q <= LdData;
           end
         end
@@ -438,27 +451,30 @@ module omp_dict_loader
   logic            [1:0][MW-1:0] slot_m_q;
   logic            [1:0][NW-1:0] slot_n_q;
   logic            [1:0][  31:0] slot_id_q;
+  extent_t         [1:0]         slot_extent_q;
   logic                          load_end;
 
   assign load_end = data_end || drain_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_o     <= LoadIdle;
-      done_o       <= 1'b0;
-      slot_state_q <= {SlotEmpty, SlotEmpty};
-      slot_m_q     <= '0;
-      slot_n_q     <= '0;
-      slot_id_q    <= '0;
+      status_o      <= LoadIdle;
+      done_o        <= 1'b0;
+      slot_state_q  <= {SlotEmpty, SlotEmpty};
+      slot_m_q      <= '0;
+      slot_n_q      <= '0;
+      slot_id_q     <= '0;
+      slot_extent_q <= '0;
     end else begin
-      done_o <= refuse || load_end;
+      done_o <= bad_shape || load_end;
       if (accept) begin
-        status_o                  <= LoadBusy;
-        slot_state_q[desc_i.slot] <= SlotLoading;
-        slot_m_q[desc_i.slot]     <= desc_i.m[MW-1:0];
-        slot_n_q[desc_i.slot]     <= desc_i.n[NW-1:0];
-        slot_id_q[desc_i.slot]    <= desc_i.dict_id;
-      end else if (refuse) begin
+        status_o                   <= LoadBusy;
+        slot_state_q[desc_i.slot]  <= SlotLoading;
+        slot_m_q[desc_i.slot]      <= desc_i.m[MW-1:0];
+        slot_n_q[desc_i.slot]      <= desc_i.n[NW-1:0];
+        slot_id_q[desc_i.slot]     <= desc_i.dict_id;
+        slot_extent_q[desc_i.slot] <= shape_extent;
+      end else if (bad_shape) begin
         status_o <= LoadBadShape;
       end else if (load_end) begin
         status_o <= final_status;
@@ -477,6 +493,8 @@ module omp_dict_loader
     assign slot_info_o[s].n       = slot_n_q[s];
     assign slot_info_o[s].dict_id = slot_id_q[s];
   end
+
+  assign slot_extent_o = slot_extent_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -509,6 +527,31 @@ module omp_dict_loader
 
   a_take_fits_fold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fold_count_t'(take) <= fold_left_q);
+
+  a_start_only_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == LdIdle);
+
+  a_refused_load_changes_no_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_shape |=> $stable(
+      slot_state_q
+  ) && $stable(
+      slot_extent_q
+  ) && $stable(
+      slot_id_q
+  ) && $stable(
+      slot_m_q
+  ) && $stable(
+      slot_n_q
+  ));
+
+  a_extent_fits_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_extent_q[0] <= extent_t'(Cfg.slot_words)
+      && slot_extent_q[1] <= extent_t'(Cfg.slot_words));
+
+  a_fill_only_part_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_o && wr_fill_o |-> fill_bank_q != '0);
 
   a_done_is_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o || $past(start_i));

@@ -8,10 +8,11 @@ module omp_dict_scrub
     localparam int unsigned SlotAddrW = $clog2(Cfg.slot_words),
     localparam int unsigned CodeW = 39
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic [31:0] interval_i,   // cycles between steps, zero stops the walk
-    input logic [ 1:0] slot_valid_i,
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic [31:0]              interval_i,    // cycles between steps, zero stops the walk
+    input logic [ 1:0]              slot_valid_i,
+    input logic [ 1:0][SlotAddrW:0] slot_extent_i, // loaded words per bank
 
     // bank access, lowest priority
     output logic                 req_valid_o,
@@ -82,7 +83,7 @@ module omp_dict_scrub
   logic row_last;
   logic report_double;
 
-  assign row_last = addr_q == slot_addr_t'(Cfg.slot_words - 1);
+  assign row_last = {1'b0, addr_q} == slot_extent_i[slot_q] - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,7 +148,7 @@ module omp_dict_scrub
       // A row is left once no corrected bank remains at or above the floor.
       if (advance) begin
         floor_q <= '0;
-        addr_q  <= addr_q + 1'b1;
+        addr_q  <= row_last ? '0 : addr_q + 1'b1;
         if (row_last) begin
           slot_q <= !slot_q;
         end
@@ -155,6 +156,13 @@ module omp_dict_scrub
         floor_q <= bank_q + 1'b1;
       end else if (report_double) begin
         floor_q <= found_bank + 1'b1;
+      end
+
+      // A reload can shrink the slot, so the walk of a slot that is not VALID restarts at
+      // its first row.
+      if (!slot_valid_i[slot_q]) begin
+        addr_q  <= '0;
+        floor_q <= '0;
       end
     end
   end
@@ -225,6 +233,10 @@ module omp_dict_scrub
 
   a_response_only_when_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> state_q == ScWait);
+
+  a_read_inside_extent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o |-> {1'b0, req_addr_o} < slot_extent_i[req_slot_o]);
 
   a_write_to_valid_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

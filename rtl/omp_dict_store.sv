@@ -68,18 +68,20 @@ module omp_dict_store
   localparam int unsigned TagW = $bits(access_tag_t);
 
   // LOAD WRITER
-  logic                  load_wr_valid;
-  logic                  load_wr_grant;
-  logic                  load_wr_fill;
-  logic                  load_wr_slot;
-  logic  [SlotAddrW-1:0] load_wr_fill_addr;
-  logic  [    AtomW-1:0] load_wr_atom;
-  logic  [    FoldW-1:0] load_wr_fold;
-  logic  [       MW-1:0] load_wr_m;
-  logic  [       NW-1:0] load_wr_n;
-  code_t [    Lanes-1:0] load_column;
-  logic                  load_column_taken;
-  logic                  load_wr_in_flight;
+  logic                               load_wr_valid;
+  logic                               load_wr_grant;
+  logic                               load_wr_fill;
+  logic                               load_wr_slot;
+  logic  [SlotAddrW-1:0]              load_wr_fill_addr;
+  lane_t                              load_wr_fill_bank;
+  logic  [    AtomW-1:0]              load_wr_atom;
+  logic  [    FoldW-1:0]              load_wr_fold;
+  logic  [       MW-1:0]              load_wr_m;
+  logic  [       NW-1:0]              load_wr_n;
+  code_t [    Lanes-1:0]              load_column;
+  logic                               load_column_taken;
+  logic                               load_wr_in_flight;
+  logic  [          1:0][SlotAddrW:0] slot_extent;
 
   omp_dict_loader #(
       .Cfg(Cfg)
@@ -92,6 +94,7 @@ module omp_dict_store
       .status_o         (load_status_o),
       .done_o           (load_done_o),
       .slot_info_o      (slot_info_o),
+      .slot_extent_o    (slot_extent),
       .slot_in_use_i    (slot_in_use_i),
       .dma_req_valid_o  (dma_req_valid_o),
       .dma_req_ready_i  (dma_req_ready_i),
@@ -107,6 +110,7 @@ module omp_dict_store
       .wr_fill_o        (load_wr_fill),
       .wr_slot_o        (load_wr_slot),
       .wr_fill_addr_o   (load_wr_fill_addr),
+      .wr_fill_bank_o   (load_wr_fill_bank),
       .wr_atom_o        (load_wr_atom),
       .wr_fold_o        (load_wr_fold),
       .wr_m_o           (load_wr_m),
@@ -140,6 +144,7 @@ module omp_dict_store
       .rst_ni             (rst_ni),
       .interval_i         (scrub_interval_i),
       .slot_valid_i       (slot_valid),
+      .slot_extent_i      (slot_extent),
       .req_valid_o        (scrub_valid),
       .req_grant_i        (scrub_grant),
       .req_write_o        (scrub_write),
@@ -254,13 +259,21 @@ module omp_dict_store
   code_t [Lanes-1:0] ram_rdata;
   logic  [Lanes-1:0] s3_read_en_q;
   code_t [Lanes-1:0] s4_code_q;
+  logic  [Lanes-1:0] fill_mask;  // banks from the first empty one up
 
   assign bank_write = bank_tag.op inside {OpColumnWrite, OpFillWrite, OpScrubWrite};
+  assign fill_mask  = ~((Lanes'(1) << load_wr_fill_bank) - Lanes'(1));
 
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
     code_t wdata;
 
-    assign ram_en[b] = bank_en[b] && (bank_tag.op != OpScrubWrite || scrub_bank == lane_t'(b));
+    always_comb begin
+      case (bank_tag.op)
+        OpScrubWrite: ram_en[b] = bank_en[b] && scrub_bank == lane_t'(b);
+        OpFillWrite:  ram_en[b] = bank_en[b] && fill_mask[b];
+        default:      ram_en[b] = bank_en[b];
+      endcase
+    end
 
     always_comb begin
       case (bank_tag.op)
@@ -434,6 +447,35 @@ module omp_dict_store
   ) : $past(
       slot_valid[0]
   ));
+
+  a_fill_after_last_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_valid && bank_tag.op == OpFillWrite
+      |-> bank_addr[0][SlotAddrW-1:0] == SlotAddrW'(slot_extent[load_wr_slot] - 1'b1));
+
+  // Words written since reset. Random RAM contents decode as double-bit errors, so no read
+  // may reach a word that neither a load nor the tail fill has written.
+  logic [BankDepth-1:0] written_q[Lanes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < int'(Lanes); b++) begin
+        written_q[b] <= '0;
+      end
+    end else if (bank_write) begin
+      for (int b = 0; b < int'(Lanes); b++) begin
+        if (ram_en[b]) begin
+          written_q[b][bank_addr[b]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_written
+    a_read_of_written_word :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ram_en[b] && !bank_write |-> written_q[b][bank_addr[b]]);
+  end
 
   a_scrub_response_in_bank_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_scrub |-> s4_amount_q == '0);

@@ -526,6 +526,18 @@ module omp_dma_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_reads_q <= load_reads_t'(MaxLoadBursts) && reads_t'(load_reads_q) <= reads_q);
 
+  a_load_burst_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o && ar_id_o == IdLoad |-> 32'(ar_len_o) < MaxBurstBeats);
+
+  a_job_read_finds_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid[ClientDesc] || burst_valid[ClientPilot] |-> slot_free);
+
+  a_load_read_waits_for_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_load |-> !burst_valid[ClientDesc] && !burst_valid[ClientPilot]);
+
   a_load_buffer_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       hit[ClientLoad] |-> load_ram_count_q != credit_t'(LoadBufBeats));

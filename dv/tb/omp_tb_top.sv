@@ -91,6 +91,7 @@ module omp_tb_top
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
     `include "omp_tb_corner.svh"
+    `include "omp_tb_dict.svh"
   endclass
 
   omp_tb_env env;
@@ -127,6 +128,9 @@ module omp_tb_top
       "duplicate_column": env.test_duplicate_column();
       "shapes": env.test_shapes();
       "pivot_limit": env.test_pivot_limit();
+      "load_beside_jobs": env.test_load_beside_jobs();
+      "load_refused": env.test_load_refused();
+      "scrub_extent": env.test_scrub_extent();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

@@ -6,6 +6,7 @@ FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks regis
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
 FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
 FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b
+FULL_TESTS += fill_beside_jobs load_refused scrub_extent
 SHORT_TESTS := smoke random
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.
 SEED_RUNS := random-seed2

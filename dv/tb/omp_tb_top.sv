@@ -104,6 +104,7 @@ module omp_tb_top
     `include "omp_tb_slots.svh"
     `include "omp_tb_ecc.svh"
     `include "omp_tb_targets.svh"
+    `include "omp_tb_dict.svh"
   endclass
 
   omp_tb_env env;
@@ -141,6 +142,7 @@ module omp_tb_top
       "shapes": env.test_shapes();
       "pivot_limit": env.test_pivot_limit();
       "load_beside_jobs": env.test_load_beside_jobs();
+      "fill_beside_jobs": env.test_fill_beside_jobs();
       "load_slot_in_use": env.test_load_slot_in_use();
       "load_check_race": env.test_load_check_race();
       "load_failures": env.test_load_failures();
@@ -168,6 +170,8 @@ module omp_tb_top
         u_apb.set_gaps(0, 0);
         env.test_doorbell();
       end
+      "load_refused": env.test_load_refused();
+      "scrub_extent": env.test_scrub_extent();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

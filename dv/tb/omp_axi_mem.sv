@@ -23,6 +23,8 @@ module omp_axi_mem
   int unsigned b_latency_max = 6;
   bit          interleave = 1'b1;  // mix beats of different IDs
   bit          hold_ready = 1'b0;  // every ready low
+  bit          aw_hold = 1'b0;  // AW ready low while set
+  bit          w_hold = 1'b0;  // W ready low while set
 
   // plusargs win over what a test sets
   bit          force_latency = 1'b0;
@@ -37,9 +39,34 @@ module omp_axi_mem
     logic [1:0]      resp;
     bit              on_read;
     bit              on_write;
+    int unsigned     shots;     // bursts left to hit, 0 for every burst
+    bit              spent;
   } error_range_t;
 
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;      // inclusive
+    longint unsigned extra;     // cycles added to the R data or the B response
+    bit              on_read;
+    bit              on_write;
+    bit              spent;
+  } delay_range_t;
+
   error_range_t error_ranges[$];
+  delay_range_t delay_ranges[$];
+
+  // EVENT RECORD
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     kind;      // AxiEvent* in omp_tb_pkg
+    logic [3:0]      id;
+    longint unsigned addr;      // first byte of the burst
+    logic [1:0]      resp;
+  } axi_event_t;
+
+  axi_event_t      events[$];
+  bit              keep_events = 1'b0;
+  longint unsigned cycle;  // cycles out of reset
 
   // STATISTICS
   int unsigned reads_issued;
@@ -73,18 +100,37 @@ module omp_axi_mem
   endfunction
 
   function automatic void add_error_range(longint unsigned low, longint unsigned high,
-                                          logic [1:0] resp, bit on_read, bit on_write);
+                                          logic [1:0] resp, bit on_read, bit on_write,
+                                          int unsigned shots = 0);
     error_range_t range;
     range.low = low;
     range.high = high;
     range.resp = resp;
     range.on_read = on_read;
     range.on_write = on_write;
+    range.shots = shots;
+    range.spent = 1'b0;
     error_ranges.push_back(range);
   endfunction
 
   function automatic void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  function automatic void add_delay_range(longint unsigned low, longint unsigned high,
+                                          longint unsigned extra, bit on_read, bit on_write);
+    delay_range_t range;
+    range.low = low;
+    range.high = high;
+    range.extra = extra;
+    range.on_read = on_read;
+    range.on_write = on_write;
+    range.spent = 1'b0;
+    delay_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_delay_ranges();
+    delay_ranges.delete();
   endfunction
 
   function automatic logic [1:0] error_of(longint unsigned addr, bit is_write);
@@ -94,6 +140,55 @@ module omp_axi_mem
         return error_ranges[i].resp;
     end
     return RespOkay;
+  endfunction
+
+  // A limited range is used up by the first bursts that touch it, at AR or AW time. Its
+  // beats keep their error until the burst ends, so spending marks the burst instead.
+  function automatic bit burst_hits(longint unsigned addr, int unsigned len, bit is_write);
+    bit hit = 1'b0;
+    longint unsigned last;
+    last = addr + (longint'(len) + 1) * 16 - 1;
+    foreach (error_ranges[i]) begin
+      if (!error_ranges[i].spent && addr <= error_ranges[i].high && last >= error_ranges[i].low &&
+          (is_write ? error_ranges[i].on_write : error_ranges[i].on_read)) begin
+        hit = 1'b1;
+        if (error_ranges[i].shots == 1) error_ranges[i].spent = 1'b1;
+        else if (error_ranges[i].shots > 1) error_ranges[i].shots--;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Each delay range delays the first burst that touches it, once.
+  function automatic longint unsigned delay_of(longint unsigned addr, int unsigned len,
+                                               bit is_write);
+    longint unsigned extra = 0;
+    longint unsigned last;
+    last = addr + (longint'(len) + 1) * 16 - 1;
+    foreach (delay_ranges[i]) begin
+      if (!delay_ranges[i].spent && addr <= delay_ranges[i].high && last >= delay_ranges[i].low &&
+          (is_write ? delay_ranges[i].on_write : delay_ranges[i].on_read)) begin
+        extra += delay_ranges[i].extra;
+        delay_ranges[i].spent = 1'b1;
+      end
+    end
+    return extra;
+  endfunction
+
+  function automatic void note(int unsigned kind, logic [3:0] id, longint unsigned addr,
+                               logic [1:0] resp);
+    axi_event_t record;
+    if (!keep_events) return;
+    record.cycle = cycle;
+    record.kind = kind;
+    record.id = id;
+    record.addr = addr;
+    record.resp = resp;
+    events.push_back(record);
+  endfunction
+
+  function automatic void clear_events();
+    events.delete();
   endfunction
 
   // BACKDOOR
@@ -177,10 +272,10 @@ module omp_axi_mem
     int unsigned     beat;
     longint unsigned due;
     longint unsigned order;
+    bit              armed;     // touches an error range
   } read_burst_t;
 
   read_burst_t     reads                                       [$];
-  longint unsigned cycle;
   longint unsigned read_order;
   longint unsigned active_order;  // burst whose beats are on R
   bit              active_valid;
@@ -225,6 +320,7 @@ module omp_axi_mem
         index = find_read(active_order);
         reads[index].beat++;
         if (reads[index].beat > reads[index].len) begin
+          note(AxiEventRLast, reads[index].id, reads[index].addr, rsp_o.r.resp);
           reads.delete(index);
           active_valid = 1'b0;
         end
@@ -238,8 +334,11 @@ module omp_axi_mem
         burst.addr = longint'(req_i.ar.addr);
         burst.len = int'(req_i.ar.len);
         burst.beat = 0;
-        burst.due = cycle + longint'(rand_range(latency_min, latency_max));
+        burst.due = cycle + longint'(rand_range(latency_min, latency_max)) +
+            delay_of(burst.addr, burst.len, 1'b0);
         burst.order = read_order++;
+        burst.armed = burst_hits(burst.addr, burst.len, 1'b0);
+        note(AxiEventAr, burst.id, burst.addr, RespOkay);
         reads.push_back(burst);
         reads_issued++;
         if (reads.size() > most_reads_outstanding) most_reads_outstanding = reads.size();
@@ -267,7 +366,8 @@ module omp_axi_mem
           beat_addr = reads[index].addr + longint'(reads[index].beat) * 16;
           resp = RespOkay;
           for (int b = 0; b < 16; b += 4) begin
-            if (resp == RespOkay) resp = error_of(beat_addr + longint'(b), 1'b0);
+            if (resp == RespOkay && reads[index].armed)
+              resp = error_of(beat_addr + longint'(b), 1'b0);
           end
           active_order = reads[index].order;
           active_valid = 1'b1;
@@ -292,12 +392,15 @@ module omp_axi_mem
     int unsigned     len;
     int unsigned     beat;
     logic [1:0]      resp;
+    bit              armed;
+    longint unsigned extra;
   } write_burst_t;
 
   typedef struct {
     logic [3:0]      id;
     logic [1:0]      resp;
     longint unsigned due;
+    longint unsigned addr;
   } write_resp_t;
 
   write_burst_t writes[$];
@@ -321,6 +424,7 @@ module omp_axi_mem
       // B taken
       b_busy = rsp_o.b_valid;
       if (rsp_o.b_valid && req_i.b_ready) begin
+        note(AxiEventB, responses[0].id, responses[0].addr, responses[0].resp);
         void'(responses.pop_front());
         b_busy = 1'b0;
       end
@@ -340,16 +444,21 @@ module omp_axi_mem
                     writes[0].beat,
                     writes[0].len + 1
                     ));
+        // A subordinate that answers with an error does not store the bytes it refused.
         for (int b = 0; b < 16; b++) begin
-          if (req_i.w.strb[b]) mem[beat_addr+longint'(b)] = req_i.w.data[8*b+:8];
-          if (writes[0].resp == RespOkay) writes[0].resp = error_of(beat_addr + longint'(b), 1'b1);
+          logic [1:0] byte_resp;
+          byte_resp = writes[0].armed ? error_of(beat_addr + longint'(b), 1'b1) : RespOkay;
+          if (req_i.w.strb[b] && byte_resp == RespOkay)
+            mem[beat_addr+longint'(b)] = req_i.w.data[8*b+:8];
+          if (writes[0].resp == RespOkay) writes[0].resp = byte_resp;
         end
         writes[0].beat++;
         if (writes[0].beat > writes[0].len) begin
           write_resp_t response;
           response.id   = writes[0].id;
           response.resp = writes[0].resp;
-          response.due  = cycle + longint'(rand_range(1, b_latency_max));
+          response.due  = cycle + longint'(rand_range(1, b_latency_max)) + writes[0].extra;
+          response.addr = writes[0].addr;
           responses.push_back(response);
           void'(writes.pop_front());
         end
@@ -364,6 +473,9 @@ module omp_axi_mem
         burst.len  = int'(req_i.aw.len);
         burst.beat = 0;
         burst.resp = RespOkay;
+        burst.armed = burst_hits(burst.addr, burst.len, 1'b1);
+        burst.extra = delay_of(burst.addr, burst.len, 1'b1);
+        note(AxiEventAw, burst.id, burst.addr, RespOkay);
         writes.push_back(burst);
         writes_issued++;
       end
@@ -379,8 +491,8 @@ module omp_axi_mem
         end
       end
 
-      rsp_o.aw_ready <= !hold_ready && !chance(withhold_percent);
-      rsp_o.w_ready  <= !hold_ready && !chance(withhold_percent) && writes.size() > 0;
+      rsp_o.aw_ready <= !hold_ready && !aw_hold && !chance(withhold_percent);
+      rsp_o.w_ready  <= !hold_ready && !w_hold && !chance(withhold_percent) && writes.size() > 0;
     end
   end
 

@@ -39,6 +39,11 @@ typedef struct {
   longint unsigned       result_addr;
   bit                    result_in_range;
   bit                    status_only;      // AXI error jobs: only status and ring fields checked
+  bit                    tag_known;        // status-only job whose tag is still checked
+  bit                    result_error;     // result write failed, header beat not checked
+  bit                    result_unknown;   // killed once its result write had begun
+  bit                    cq_error;         // its completion-entry write fails
+  int unsigned           log_source;       // error-log source of its first fault, 0 for none
   int unsigned           m;
   int unsigned           n;
   int unsigned           k;

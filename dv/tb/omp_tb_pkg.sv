@@ -193,6 +193,12 @@ package omp_tb_pkg;
   localparam logic [31:0] LoadCtrlStart = 32'h001;
   localparam logic [31:0] LoadCtrlAbort = 32'h002;
 
+  // AXI EVENTS RECORDED BY THE MEMORY
+  localparam int unsigned AxiEventAr = 0;
+  localparam int unsigned AxiEventRLast = 1;  // last beat of a read burst
+  localparam int unsigned AxiEventAw = 2;
+  localparam int unsigned AxiEventB = 3;
+
   // STATUS NAMES
   function automatic string status_name(int unsigned code);
     case (code)

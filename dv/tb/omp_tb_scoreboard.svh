@@ -34,6 +34,9 @@ task check_completion(logic [127:0] entry, job_t job);
   check_eq({entry[94:84], entry[71:64]}, 0, {name, ": completion reserved bits"});
   if (job.status_only) begin
     check_eq(status, job.status, {name, ": completion status"});
+    if (job.tag_known) check_eq(entry[31:0], job.tag, {name, ": completion tag"});
+    if (job.log_source != 0 && !job.result_unknown && job.result_in_range)
+      check_result_untouched(job);
     next_sequence++;
     return;
   end
@@ -57,7 +60,8 @@ task check_completion(logic [127:0] entry, job_t job);
   check_eq(entry[111:104], job.support, {name, ": completion support"});
   check_eq(entry[119:112], job.iterations, {name, ": completion iterations"});
   check_eq(entry[127:120], job.rejects, {name, ": completion rejections"});
-  if (job_ran(job) && job.result_in_range) check_result(job);
+  if (job.result_error && job.result_in_range) check_result(job, 1'b1);
+  else if (job_ran(job) && job.result_in_range) check_result(job);
   else if (job.result_in_range) check_result_untouched(job);
   if (checks_failed != failed_before)
     $display(
@@ -76,20 +80,24 @@ task check_completion(logic [127:0] entry, job_t job);
   next_sequence++;
 endtask
 
-task check_result(job_t job);
+// A failed result write leaves a header that may predate the failure, so only the
+// support beats are compared.
+task check_result(job_t job, bit skip_header = 1'b0);
   logic [127:0] beat;
   string name;
   name = job_text(job);
 
-  beat = u_mem.read128(job.result_addr);
-  check_eq(beat[31:0], job.tag, {name, ": result tag"});
-  check_eq(beat[39:32], job.status, {name, ": result status"});
-  check_eq(beat[43:40], job.stop, {name, ": result stop reason"});
-  check_eq(beat[55:48], job.support, {name, ": result support"});
-  check_eq(beat[63:56], job.iterations, {name, ": result iterations"});
-  check_eq(beat[95:64], job.energy, {name, ": result final energy"});
-  check_eq(beat[103:96], job.rejects, {name, ": result rejections"});
-  check_eq({beat[127:104], beat[47:44]}, 0, {name, ": result header reserved bits"});
+  if (!skip_header) begin
+    beat = u_mem.read128(job.result_addr);
+    check_eq(beat[31:0], job.tag, {name, ": result tag"});
+    check_eq(beat[39:32], job.status, {name, ": result status"});
+    check_eq(beat[43:40], job.stop, {name, ": result stop reason"});
+    check_eq(beat[55:48], job.support, {name, ": result support"});
+    check_eq(beat[63:56], job.iterations, {name, ": result iterations"});
+    check_eq(beat[95:64], job.energy, {name, ": result final energy"});
+    check_eq(beat[103:96], job.rejects, {name, ": result rejections"});
+    check_eq({beat[127:104], beat[47:44]}, 0, {name, ": result header reserved bits"});
+  end
 
   for (int unsigned i = 0; i < job.support && i < MaxK; i++) begin
     beat = u_mem.read128(job.result_addr + 16 * longint'(1 + i));

@@ -97,6 +97,7 @@ module omp_tb_top
     `include "omp_tb_corner.svh"
     `include "omp_tb_slots.svh"
     `include "omp_tb_ecc.svh"
+    `include "omp_tb_errors.svh"
   endclass
 
   omp_tb_env env;
@@ -148,6 +149,18 @@ module omp_tb_top
       "ecc_rstore": env.test_ecc_rstore();
       "ecc_loadbuf": env.test_ecc_loadbuf();
       "ecc_last": env.test_ecc_last();
+      "axi_error_matrix": env.test_axi_error_matrix();
+      "pilot_error_prefetched": env.test_pilot_error_prefetched();
+      "abort_running": env.test_abort_running();
+      "abort_prefetched": env.test_abort_prefetched();
+      "abort_prefetched_pilots": env.test_abort_prefetched_pilots();
+      "abort_backsub": env.test_abort_backsub();
+      "watchdog_expiry": env.test_watchdog_expiry();
+      "watchdog_b2b": env.test_watchdog_b2b();
+      "watchdog_slow_predecessor": env.test_watchdog_slow_predecessor();
+      "completion_write_error": env.test_completion_write_error();
+      "result_backpressure": env.test_result_backpressure();
+      "reset_traffic": env.test_reset_traffic();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

@@ -5,9 +5,7 @@ DEFAULT_BUILD := 0
 FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
 FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
-FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched \
-	abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor \
-	completion_write_error result_backpressure reset_traffic
+FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
 SHORT_TESTS := smoke random
 SEED ?= 1
 JOBS ?= 8

@@ -73,6 +73,7 @@ module omp_axi_mem
   int unsigned writes_issued;
   int unsigned most_reads_outstanding;
   int unsigned protocol_errors;
+  int unsigned write_stall_cycles;  // AW or W valid and held off
 
   // SPARSE BYTE MEMORY
   byte unsigned mem[longint unsigned];
@@ -416,6 +417,9 @@ module omp_axi_mem
       rsp_o.b <= '0;
     end else begin
       bit b_busy;
+
+      if ((req_i.aw_valid && !rsp_o.aw_ready) || (req_i.w_valid && !rsp_o.w_ready))
+        write_stall_cycles++;
 
       // W before its AW
       if (req_i.w_valid && writes.size() == 0 && !req_i.aw_valid)

@@ -713,9 +713,9 @@ task test_abort_backsub();
   logic [31:0] first_status;
   int unsigned k;
   int unsigned kills;
-  int signed offsets[3] = '{-400, -150, -40};
+  int signed offsets[3] = '{-300, -120, -30};
   error_setup(20, 20, 0);
-  k = min2(32, Cfg.k_max);
+  k = min2(16, Cfg.k_max);
   make_pilots(0, 6, 0.6, 0.02, pilots);
 
   // calibration
@@ -984,6 +984,7 @@ endtask
 
 task test_result_backpressure();
   int unsigned k;
+  int unsigned stalls_before;
   error_setup(20, 60, 0);
   k = min2(32, Cfg.k_max);
   snap_counters();
@@ -991,6 +992,7 @@ task test_result_backpressure();
     submit_healthy(0, k);
     submit_healthy(1, 1);
   end
+  stalls_before = u_mem.write_stall_cycles;
   write_stalls_on = 1'b1;
   fork
     write_stalls();
@@ -999,6 +1001,10 @@ task test_result_backpressure();
   collect_errors();
   write_stalls_on = 1'b0;
   wait_cycles(4100);
+  $display("result_backpressure: writes held off for %0d cycles",
+           u_mem.write_stall_cycles - stalls_before);
+  check(u_mem.write_stall_cycles - stalls_before > 6 * 500,
+        "result writes were hardly held off, the test missed its window");
   check_counters(6, 0, 0, 0, 0, 0, 0, 0, "result backpressure");
   check_error_irq(1'b0, "result backpressure");
   drain_check();

@@ -7,6 +7,7 @@ FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks regis
 FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
 FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b
 FULL_TESTS += fill_beside_jobs load_refused scrub_extent
+FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
 SHORT_TESTS := smoke random
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.
 SEED_RUNS := random-seed2

@@ -105,6 +105,7 @@ module omp_tb_top
     `include "omp_tb_ecc.svh"
     `include "omp_tb_targets.svh"
     `include "omp_tb_dict.svh"
+    `include "omp_tb_errors.svh"
   endclass
 
   omp_tb_env env;
@@ -172,6 +173,18 @@ module omp_tb_top
       end
       "load_refused": env.test_load_refused();
       "scrub_extent": env.test_scrub_extent();
+      "axi_error_matrix": env.test_axi_error_matrix();
+      "pilot_error_prefetched": env.test_pilot_error_prefetched();
+      "abort_running": env.test_abort_running();
+      "abort_prefetched": env.test_abort_prefetched();
+      "abort_prefetched_pilots": env.test_abort_prefetched_pilots();
+      "abort_backsub": env.test_abort_backsub();
+      "watchdog_expiry": env.test_watchdog_expiry();
+      "watchdog_b2b": env.test_watchdog_b2b();
+      "watchdog_slow_predecessor": env.test_watchdog_slow_predecessor();
+      "completion_write_error": env.test_completion_write_error();
+      "result_backpressure": env.test_result_backpressure();
+      "reset_traffic": env.test_reset_traffic();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

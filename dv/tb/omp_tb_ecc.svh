@@ -286,7 +286,7 @@ task test_ecc_rstore();
 endtask
 
 // LOAD BUFFER
-task start_load(int unsigned slot, int unsigned m, int unsigned n, logic [31:0] dict_id,
+task start_unchecked_load(int unsigned slot, int unsigned m, int unsigned n, logic [31:0] dict_id,
                 ref logic [31:0] words[]);
   longint unsigned src;
   src = DictBase + longint'(load_count % 16) * DictStride + longint'($urandom % 256) * 16;
@@ -343,7 +343,7 @@ task test_ecc_loadbuf();
   ecc_counters(corrected, fatal);
   u_apb.peek(RegCntAxiErrors, axi_errors);
   u_apb.peek(RegCntLoadFails, load_fails);
-  start_load(1, m, n, 32'hEC0_0002, words);
+  start_unchecked_load(1, m, n, 32'hEC0_0002, words);
   wait_load(status);
   check_eq(status, LoadReadError | (1 << 8), {what, ": LOAD_STATUS"});
   slot_state[1] = SlotFailed;

@@ -4,7 +4,9 @@ BUILDS := 0 1 2 3 4 5
 DEFAULT_BUILD := 0
 FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
+FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 SHORT_TESTS := smoke random
+LANES32_TESTS := capacity
 SEED ?= 1
 JOBS ?= 8
 RUN_TIMEOUT ?= 1200
@@ -35,7 +37,8 @@ VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-i
 
 TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
 TEST_RUNS := $(foreach t,$(FULL_TESTS),run-$(DEFAULT_BUILD)-$(t)) \
-	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t)))
+	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t))) \
+	$(foreach t,$(LANES32_TESTS),run-1-$(t))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci tb-bins test-runs test-summary unit-tests clean

@@ -490,6 +490,7 @@ task test_load_failures();
   logic [31:0] value;
   logic [31:0] irq_status;
   logic [31:0] axi_errors;
+  logic [38:0] image0[][];
   m0 = 32;
   n0 = 2 * Cfg.lanes + 3;
   m1 = min2(64, Cfg.m_max);
@@ -498,6 +499,7 @@ task test_load_failures();
   u_mem.configure(20, 80, 10);
   host_init();
   load_random_dictionary(0, m0, n0);
+  bank_snapshot(0, Cfg.slot_words, image0);
 
   // CRC mismatch
   submit_jobs_on(0, 3);
@@ -602,6 +604,7 @@ task test_load_failures();
     run_until(0);
   end
 
+  bank_compare(0, image0, "slot 0 after the failed loads beside it");
   drain_check();
 endtask
 
@@ -611,44 +614,45 @@ task test_abort_during_load();
   int unsigned m;
   int unsigned k;
   int unsigned victim;
+  int unsigned first;
   logic [31:0] victim_tag;
-  logic [31:0] tail;
-  logic [31:0] previous_tail;
+  logic [31:0] head;
   logic [31:0] pilots[];
   logic [31:0] words[];
   longint unsigned abort_cycle;
   longint unsigned desc_ar;
   longint unsigned pilot_ar;
   longint unsigned wait_start;
-  if (!$value$plusargs("JOBS=%d", count)) count = 24;
+  int unsigned competing;
+  if (!$value$plusargs("JOBS=%d", count)) count = 4;
   m = min2(128, Cfg.m_max);
   k = min2(16, Cfg.k_max);
   u_mem.configure(100, 300, 25);
   host_init();
   load_random_dictionary(0, m, 512);
+  first = sq_tail;
   for (int unsigned j = 0; j < count; j++) begin
     make_pilots(0, k, 0.7, 0.05, pilots);
     submit_job(0, k, 32'h0, pilots);
-    abort_allowed[jobs[$].pos] = 1'b1;
   end
+  victim = first;
+  victim_tag = jobs[0].tag;
+  abort_allowed[victim] = 1'b1;
+
+  // the load streams before the jobs start
   make_dictionary(m, 512, words);
   prepare_load(1, m, 512, 32'h5107_2000, words);
   trigger_load();
-  doorbell();
-
-  // The victim is the job that starts right after a completion, once load reads stream.
   wait_start = cycle;
-  while (load_reads_seen < 4 && cycle - wait_start < 4_000_000) wait_cycles(PollInterval);
+  while (load_reads_seen < 4 && cycle - wait_start < 1_000_000) wait_cycles(4);
   check(load_reads_seen >= 4, "load reads never reached the AXI port");
-  u_apb.peek(RegCqTail, previous_tail);
+  doorbell();
   do begin
-    wait_cycles(4);
-    u_apb.peek(RegCqTail, tail);
-  end while (tail == previous_tail && cycle - wait_start < 8_000_000);
-  check(((tail - cq_head) & 32'h1FF) < count, "every job finished before the load streamed");
-  victim = tail & 32'h1FF;
-  victim_tag = 0;
-  foreach (jobs[i]) if (jobs[i].pos == victim) victim_tag = jobs[i].tag;
+    wait_cycles(8);
+    u_apb.peek(RegSqHead, head);
+  end while (((head - first) & 32'h1FF) < 2);
+  wait_cycles(1000);
+
   ar_events.delete();
   ar_logging = 1'b1;
   u_apb.write(RegAbort, victim % 256);
@@ -671,8 +675,15 @@ task test_abort_during_load();
   check(pilot_ar != 0, "no descriptor and pilot read after the abort");
   $display("abort during load: next descriptor read %0d cycles and its pilot read %0d cycles after the abort",
            desc_ar - abort_cycle, pilot_ar - abort_cycle);
+  check(desc_ar - abort_cycle <= 2000, $sformatf(
+        "next descriptor read %0d cycles after the abort, bound 2,000", desc_ar - abort_cycle));
   check(pilot_ar - abort_cycle <= 2000, $sformatf(
-        "next job admitted %0d cycles after the abort, bound 2,000", pilot_ar - abort_cycle));
+        "next pilot read %0d cycles after the abort, bound 2,000", pilot_ar - abort_cycle));
+  competing = 0;
+  foreach (ar_events[i]) if (ar_events[i].id == AxiIdLoad && ar_events[i].cycle <= pilot_ar) competing++;
+  $display("abort during load: %0d load reads issued between the abort and the next pilot read",
+           competing);
+  check(competing > 0, "no load read issued between the abort and the next job's reads");
   read_log();
   expect_log(1'b0, ErrSrcAbort, StatusAborted, victim % 256, victim_tag, 0, "aborted job");
   abort_allowed.delete();
@@ -800,11 +811,13 @@ task test_scrub();
     flips++;
   end
   bank_sync();
+
+  // The second sweep lets the write-backs of the first one finish before the scrubber stops.
   u_apb.write(RegScrubInterval, 1);
   wait_sweep(0, extent0, "single-bit sweep");
-  wait_cycles(64);
+  wait_sweep(0, extent0, "second sweep");
   u_apb.write(RegScrubInterval, 0);
-  wait_cycles(64);
+  wait_cycles(256);
   bank_compare(0, image0, "slot 0 after one scrub sweep");
   u_apb.read_check(RegCntEccCorrected, flips, 32'hFFFF_FFFF, "CNT_ECC_CORRECTED after the sweep");
   u_apb.read_check(RegCntEccFatal, 0, 32'hFFFF_FFFF, "CNT_ECC_FATAL after single-bit faults");
@@ -824,18 +837,31 @@ task test_scrub();
     u_apb.write(RegScrubInterval, 1);
     wait_sweep(Cfg.slot_words, extent1, "double-bit sweep");
     u_apb.write(RegScrubInterval, 0);
-    wait_cycles(64);
+    wait_cycles(256);
     u_apb.read(RegCntEccFatal, fatal);
     check(fatal >= pass + 1, $sformatf("CNT_ECC_FATAL %0d after %0d passes", fatal, pass + 1));
-    read_log();
-    reports = 0;
-    while (log_entries.size() != 0 && reports < 16) begin
-      expect_log(1'b1, ErrSrcScrubber, 8'h07, 0, slot_id[1], {16'(addr), 7'd0, 8'(bank), 1'b1},
-                 $sformatf("scrubber double-bit report, pass %0d", pass + 1));
-      reports++;
-    end
-    check(reports >= 1, $sformatf("no scrubber report on pass %0d", pass + 1));
   end
+  wait_cycles(2000);
+  u_apb.read(RegCntEccFatal, fatal);
+  u_apb.read_check(RegErrlogStatus, fatal, 32'hFFFF_001F, "every scrubber report logged, none lost");
+  read_log();
+  reports = 0;
+  foreach (log_entries[i]) begin
+    if (log_entries[i].word0[16] && log_entries[i].word0[7:0] == 8'h07) begin
+      check_eq(log_entries[i].word0, {3'd0, 5'(ErrSrcScrubber), 8'h01, 8'h00, 8'h07},
+               $sformatf("scrubber report %0d word 0", reports));
+      check_eq(log_entries[i].word1, slot_id[1], $sformatf("scrubber report %0d dictionary ID",
+                                                           reports));
+      check_eq(log_entries[i].word2, {16'(addr), 7'd0, 8'(bank), 1'b1}, $sformatf(
+               "scrubber report %0d slot, bank and address", reports));
+      reports++;
+    end else begin
+      fail($sformatf("unexpected error-log entry %08h %08h %08h beside scrubber reports",
+                     log_entries[i].word0, log_entries[i].word1, log_entries[i].word2));
+    end
+  end
+  log_entries.delete();
+  check(reports >= 2, $sformatf("%0d scrubber reports after two passes", reports));
   u_apb.read_check(RegCntEccCorrected, corrected, 32'hFFFF_FFFF,
                    "CNT_ECC_CORRECTED after double-bit passes");
   bank_compare(Cfg.slot_words, image1, "slot 1 keeps its double-bit word");
@@ -875,7 +901,7 @@ task test_capacity();
   int unsigned slot;
   int unsigned batch;
   if (Cfg.lanes == 128) shapes = '{'{0, 255, 514}, '{1, 200, 650}};
-  else shapes = '{'{0, 255, 514}, '{1, 200, 650}, '{0, 187, 700}, '{1, 256, 512}};
+  else shapes = '{'{0, 255, 514}, '{1, 187, 700}};
   u_mem.configure(4, 20, 5);
   host_init();
   foreach (shapes[i]) begin

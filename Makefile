@@ -8,7 +8,9 @@ FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
 FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b
 FULL_TESTS += fill_beside_jobs load_refused scrub_extent
 FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
+FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 SHORT_TESTS := smoke random
+LANES32_TESTS := capacity
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.
 SEED_RUNS := random-seed2
 SEED ?= 1
@@ -41,7 +43,8 @@ VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-i
 
 TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
 TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
-	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t)))
+	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t))) \
+	$(foreach t,$(LANES32_TESTS),run-1-$(t))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci tb-bins test-runs test-summary unit-tests clean

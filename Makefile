@@ -4,7 +4,15 @@ BUILDS := 0 1 2 3 4 5
 DEFAULT_BUILD := 0
 FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
+FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
+FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b
+FULL_TESTS += fill_beside_jobs load_refused scrub_extent
+FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
+FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 SHORT_TESTS := smoke random
+LANES32_TESTS := capacity
+# Runs named <test>-seed<N> repeat a test of the default build on seed N.
+SEED_RUNS := random-seed2
 SEED ?= 1
 JOBS ?= 8
 RUN_TIMEOUT ?= 1200
@@ -34,8 +42,9 @@ VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-i
 	--top-module omp_tb_top -Idv/tb -LDFLAGS -lz
 
 TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
-TEST_RUNS := $(foreach t,$(FULL_TESTS),run-$(DEFAULT_BUILD)-$(t)) \
-	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t)))
+TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
+	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t))) \
+	$(foreach t,$(LANES32_TESTS),run-1-$(t))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci tb-bins test-runs test-summary unit-tests clean
@@ -84,9 +93,10 @@ test-runs: $(TEST_RUNS)
 # Each run leaves a log and an exit code and never stops the others.
 $(TEST_RUNS): run-%:
 	@b=$(word 1,$(subst -, ,$*)); t=$(subst $(word 1,$(subst -, ,$*))-,,$*); \
-	  dir=$(TB_DIR)/build$$b; \
-	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$t +SEED=$(SEED) \
-	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$dir/$$t.log 2>&1; \
+	  dir=$(TB_DIR)/build$$b; test=$${t%-seed*}; seed=$(SEED); \
+	  [ "$$test" != "$$t" ] && seed=$${t##*-seed}; \
+	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$test +SEED=$$seed \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$dir/$$t.log 2>&1; \
 	  echo $$? > $$dir/$$t.rc; \
 	  echo "   ran build $$b $$t: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
 

@@ -14,13 +14,19 @@ module omp_tb_top
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic bus_rst_n;
   longint unsigned cycle = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
-  // Reset falls before the first edge, so flops that start from random values see an
-  // asynchronous reset event instead of waiting for a clock.
-  initial #(ClockPeriod / 10) rst_n = 1'b0;
+  // Reset starts high and is first asserted by reset_dut with the clock running. A reset
+  // that is already low at time zero gives the synchronized reset no falling edge, so
+  // flops behind it would keep their random start values.
+  assign bus_rst_n = rst_n && reset_armed;
+
+  // Assertions stay off until that first assertion, since the design's own checks would
+  // judge its random power-up state.
+  initial $assertoff;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -50,14 +56,14 @@ module omp_tb_top
   // BUS MODELS
   omp_apb_bfm u_apb (
       .clk_i (clk),
-      .rst_ni(rst_n),
+      .rst_ni(bus_rst_n),
       .req_o (apb_req),
       .rsp_i (apb_rsp)
   );
 
   omp_axi_mem u_mem (
       .clk_i (clk),
-      .rst_ni(rst_n),
+      .rst_ni(bus_rst_n),
       .req_i (axi_req),
       .rsp_o (axi_rsp)
   );
@@ -75,13 +81,17 @@ module omp_tb_top
 
 `ifndef SYNTHESIS
   a_irq_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  assert property (@(posedge clk) disable iff (!bus_rst_n) !$isunknown(irq))
   else fail("irq_o is X out of reset");
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) reset_armed && !rst_n |-> !irq)
   else fail("irq_o high while rst_ni is low");
 `endif
+
+`include "omp_tb_bankmon.svh"
+  // FAULT INJECTION AND MONITORS
+`include "omp_tb_backdoor.svh"
 
   // HOST, SCOREBOARD AND TESTS
   // These tasks sit in a class because the simulator inlines module tasks at every call
@@ -91,6 +101,11 @@ module omp_tb_top
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
     `include "omp_tb_corner.svh"
+    `include "omp_tb_slots.svh"
+    `include "omp_tb_ecc.svh"
+    `include "omp_tb_targets.svh"
+    `include "omp_tb_dict.svh"
+    `include "omp_tb_errors.svh"
   endclass
 
   omp_tb_env env;
@@ -127,6 +142,49 @@ module omp_tb_top
       "duplicate_column": env.test_duplicate_column();
       "shapes": env.test_shapes();
       "pivot_limit": env.test_pivot_limit();
+      "load_beside_jobs": env.test_load_beside_jobs();
+      "fill_beside_jobs": env.test_fill_beside_jobs();
+      "load_slot_in_use": env.test_load_slot_in_use();
+      "load_check_race": env.test_load_check_race();
+      "load_failures": env.test_load_failures();
+      "abort_during_load": env.test_abort_during_load();
+      "load_bad_shape": env.test_load_bad_shape();
+      "scrub": env.test_scrub();
+      "capacity": env.test_capacity();
+      "random_init": env.test_random_init();
+      "ecc_dict": env.test_ecc_dict();
+      "ecc_qstore": env.test_ecc_qstore();
+      "ecc_pilot": env.test_ecc_pilot();
+      "ecc_rstore": env.test_ecc_rstore();
+      "ecc_loadbuf": env.test_ecc_loadbuf();
+      "ecc_last": env.test_ecc_last();
+      "registers_b2b": begin
+        u_apb.set_gaps(0, 0);
+        env.test_registers();
+      end
+      "reset_b2b": begin
+        u_apb.set_gaps(0, 0);
+        env.test_reset();
+      end
+      "doorbell": env.test_doorbell();
+      "doorbell_b2b": begin
+        u_apb.set_gaps(0, 0);
+        env.test_doorbell();
+      end
+      "load_refused": env.test_load_refused();
+      "scrub_extent": env.test_scrub_extent();
+      "axi_error_matrix": env.test_axi_error_matrix();
+      "pilot_error_prefetched": env.test_pilot_error_prefetched();
+      "abort_running": env.test_abort_running();
+      "abort_prefetched": env.test_abort_prefetched();
+      "abort_prefetched_pilots": env.test_abort_prefetched_pilots();
+      "abort_backsub": env.test_abort_backsub();
+      "watchdog_expiry": env.test_watchdog_expiry();
+      "watchdog_b2b": env.test_watchdog_b2b();
+      "watchdog_slow_predecessor": env.test_watchdog_slow_predecessor();
+      "completion_write_error": env.test_completion_write_error();
+      "result_backpressure": env.test_result_backpressure();
+      "reset_traffic": env.test_reset_traffic();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

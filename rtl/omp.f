@@ -14,10 +14,13 @@ rtl/omp_dma.sv
 rtl/omp_dma_rd.sv
 rtl/omp_dma_split.sv
 rtl/omp_dma_wr.sv
+rtl/omp_errlog.sv
 rtl/omp_fifo.sv
 rtl/omp_fp32_fma.sv
 rtl/omp_fp32_from_int.sv
 rtl/omp_fp32_rsqrt.sv
+rtl/omp_job_fetch.sv
+rtl/omp_job_handoff.sv
 rtl/omp_job_mgr.sv
 rtl/omp_lane.sv
 rtl/omp_ls.sv

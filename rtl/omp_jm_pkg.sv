@@ -16,6 +16,9 @@ package omp_jm_pkg;
 
   typedef logic [ReorderW-1:0] reorder_idx_t;
 
+  // JOB PLACES, one running and one prefetched
+  localparam int unsigned Places = 2;
+
   // KILL REASONS
   typedef enum logic [1:0] {
     KillNone     = 2'd0,
@@ -86,6 +89,27 @@ package omp_jm_pkg;
     omp_jm_faults_t faults;
     logic [1:0]     slot_use;
   } omp_jm_dead_t;
+
+  // COUNTERS, in register order
+  typedef enum int unsigned {
+    CntJobs          = 0,
+    CntJobErrors     = 1,
+    CntEccCorrected  = 2,
+    CntEccFatal      = 3,
+    CntAxiErrors     = 4,
+    CntWatchdog      = 5,
+    CntAborts        = 6,
+    CntAbortsIgnored = 7,
+    CntPivotRejects  = 8,
+    CntLoadFails     = 9,
+    CntCompletionErr = 10
+  } counter_e;
+
+  localparam int unsigned NumCounters = 11;
+
+  // ERROR LOG DEPTH
+  localparam int unsigned LogDepth = 16;
+  localparam int unsigned LogCountW = $clog2(LogDepth + 1);
 
   // COUNTER INCREMENTS
   typedef struct packed {

@@ -314,7 +314,7 @@ module omp_job_mgr
   // the descriptor read is exactly four beats
   a_desc_last_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_beat_valid_i && desc_beat_last_i |-> u_ring_fetch.beat_q == 2'd3);
+      desc_beat_valid_i && desc_beat_last_i |-> u_ring_fetch.u_job_fetch.beat_q == 2'd3);
 
   a_ecc_flags_name_a_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

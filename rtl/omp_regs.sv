@@ -1,4 +1,4 @@
-// APB4 register file with interrupt, error log and counters.
+// APB4 register file, load control and the interrupt.
 module omp_regs
   import omp_pkg::*;
   import omp_jm_pkg::*;
@@ -44,18 +44,12 @@ module omp_regs
 
     // events
     input logic                    ecc_valid_i,
-    // the ECC counters do not need the ring index
-    /* verilator lint_off UNUSEDSIGNAL */
     input omp_ecc_flag_t           ecc_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    ls_ecc_valid_i,
     input omp_ecc_flag_t           ls_ecc_i,
     input logic             [31:0] ls_ecc_tag_i,
     input logic                    dma_ecc_valid_i,
-    // the load buffer has no ring index
-    /* verilator lint_off UNUSEDSIGNAL */
     input omp_ecc_flag_t           dma_ecc_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    scrub_event_valid_i,
     input omp_scrub_event_t        scrub_event_i,
     input omp_jm_events_t          events_i,
@@ -130,43 +124,6 @@ module omp_regs
   localparam int unsigned IrqLoadDone = 2;
   localparam int unsigned IrqW = 3;
 
-  localparam int unsigned LogDepth = 16;
-  localparam int unsigned LogCountW = $clog2(LogDepth + 1);
-
-  // entries waiting beside the completer's, in push order
-  localparam int unsigned SideLoad = 0;
-  localparam int unsigned SideScrub = 1;
-  localparam int unsigned SideDma = 2;
-  localparam int unsigned SideLs = 3;
-  localparam int unsigned NumSide = 4;
-  localparam logic [7:0] CodeEcc = 8'(StatusEccUncorrectable);
-  localparam logic [7:0] CodeLoadRead = 8'(LoadReadError);
-
-  // COUNTERS
-  typedef enum int unsigned {
-    CntJobs          = 0,
-    CntJobErrors     = 1,
-    CntEccCorrected  = 2,
-    CntEccFatal      = 3,
-    CntAxiErrors     = 4,
-    CntWatchdog      = 5,
-    CntAborts        = 6,
-    CntAbortsIgnored = 7,
-    CntPivotRejects  = 8,
-    CntLoadFails     = 9,
-    CntCompletionErr = 10
-  } counter_e;
-
-  localparam int unsigned NumCounters = 11;
-
-  typedef logic [7:0] increment_t;
-
-  function automatic logic [31:0] sat_add(logic [31:0] value, increment_t increment);
-    logic [32:0] sum;
-    sum = {1'b0, value} + {25'd0, increment};
-    return sum[32] ? '1 : sum[31:0];
-  endfunction
-
   // APB PHASES
   // Read data and the error answer are formed in the first cycle of a transfer (its setup
   // phase) and registered, so the access phase needs no wait state and the port outputs come
@@ -207,67 +164,47 @@ module omp_regs
   omp_load_desc_t                 load_desc_q;
   logic                           load_running_q;
   logic           [         31:0] scrub_interval_q;
-  logic           [         31:0] counter_q         [NumCounters];
-  logic           [         15:0] log_lost_q;
-  logic           [  NumSide-1:0] side_valid_q;
-  omp_log_entry_t                 side_q            [    NumSide];
-  logic                           load_ecc_q;
   logic           [         31:0] rdata_q;
   logic                           slverr_q;
   logic                           write_ok_q;
 
-  // ERROR LOG
-  logic                           log_push;
-  logic                           log_store;
-  omp_log_entry_t                 log_push_entry;
-  logic                           log_in_ready;
+  // ERROR LOG AND COUNTERS
+  logic                           log_error;
   logic                           log_out_valid;
   logic                           log_pop;
   omp_log_entry_t                 log_head;
   logic           [LogCountW-1:0] log_count;
+  logic           [         15:0] log_lost;
+  logic           [         31:0] counter      [NumCounters];
 
-  // The completer has priority. Entries from a failed load, the scrubber, the load buffer
-  // and the R store wait one deep each behind it and are pushed in that order. An entry
-  // that meets a full log, or a full waiting place, is dropped and counted as lost.
-  logic           [  NumSide-1:0] side_take;
-
-  always_comb begin
-    side_take = '0;
-    if (!log_valid_i) begin
-      for (int i = NumSide - 1; i >= 0; i--) begin
-        if (side_valid_q[i]) begin
-          side_take    = '0;
-          side_take[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    log_push_entry = log_i;
-    for (int i = 0; i < NumSide; i++) begin
-      if (side_take[i]) begin
-        log_push_entry = side_q[i];
-      end
-    end
-  end
-
-  assign log_push  = log_valid_i || (side_valid_q != '0);
-  assign log_store = log_push && log_in_ready;
-
-  omp_fifo #(
-      .Depth(LogDepth),
-      .T    (omp_log_entry_t)
-  ) u_log (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (log_store),
-      .in_ready_o (log_in_ready),
-      .in_data_i  (log_push_entry),
-      .out_valid_o(log_out_valid),
-      .out_ready_i(log_pop),
-      .out_data_o (log_head),
-      .count_o    (log_count)
+  omp_errlog u_errlog (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .log_valid_i        (log_valid_i),
+      .log_i              (log_i),
+      .log_pop_i          (log_pop),
+      .load_start_i       (load_start_q),
+      .load_done_i        (load_done_i),
+      .load_status_i      (load_status_i),
+      .load_dict_id_i     (load_desc_q.dict_id),
+      .load_slot_i        (load_desc_q.slot),
+      .slot_info_i        (slot_info_i),
+      .ecc_valid_i        (ecc_valid_i),
+      .ecc_i              (ecc_i),
+      .ls_ecc_valid_i     (ls_ecc_valid_i),
+      .ls_ecc_i           (ls_ecc_i),
+      .ls_ecc_tag_i       (ls_ecc_tag_i),
+      .dma_ecc_valid_i    (dma_ecc_valid_i),
+      .dma_ecc_i          (dma_ecc_i),
+      .scrub_event_valid_i(scrub_event_valid_i),
+      .scrub_event_i      (scrub_event_i),
+      .events_i           (events_i),
+      .error_o            (log_error),
+      .log_out_valid_o    (log_out_valid),
+      .log_head_o         (log_head),
+      .log_count_o        (log_count),
+      .log_lost_o         (log_lost),
+      .counter_o          (counter)
   );
 
   // WRITE LEGALITY
@@ -358,24 +295,24 @@ module omp_regs
       RegSlot1State: rdata = 32'(slot_info_i[1].state);
       RegSlot1Shape: rdata = {16'(slot_info_i[1].n), 16'(slot_info_i[1].m)};
       RegSlot1DictId: rdata = slot_info_i[1].dict_id;
-      RegErrlogStatus: rdata = {log_lost_q, 16'(log_count)};
+      RegErrlogStatus: rdata = {log_lost, 16'(log_count)};
       RegErrlogEntry0:
       if (log_out_valid) begin
         rdata = {3'd0, log_head.source, 7'd0, log_head.kind, log_head.ring_idx, log_head.code};
       end
       RegErrlogEntry1: if (log_out_valid) rdata = log_head.info;
       RegErrlogEntry2: if (log_out_valid) rdata = log_head.detail;
-      RegCntJobs: rdata = counter_q[CntJobs];
-      RegCntJobErrors: rdata = counter_q[CntJobErrors];
-      RegCntEccCorrected: rdata = counter_q[CntEccCorrected];
-      RegCntEccFatal: rdata = counter_q[CntEccFatal];
-      RegCntAxiErrors: rdata = counter_q[CntAxiErrors];
-      RegCntWatchdog: rdata = counter_q[CntWatchdog];
-      RegCntAborts: rdata = counter_q[CntAborts];
-      RegCntAbortsIgnored: rdata = counter_q[CntAbortsIgnored];
-      RegCntPivotRejects: rdata = counter_q[CntPivotRejects];
-      RegCntLoadFails: rdata = counter_q[CntLoadFails];
-      RegCntCompletionErr: rdata = counter_q[CntCompletionErr];
+      RegCntJobs: rdata = counter[CntJobs];
+      RegCntJobErrors: rdata = counter[CntJobErrors];
+      RegCntEccCorrected: rdata = counter[CntEccCorrected];
+      RegCntEccFatal: rdata = counter[CntEccFatal];
+      RegCntAxiErrors: rdata = counter[CntAxiErrors];
+      RegCntWatchdog: rdata = counter[CntWatchdog];
+      RegCntAborts: rdata = counter[CntAborts];
+      RegCntAbortsIgnored: rdata = counter[CntAbortsIgnored];
+      RegCntPivotRejects: rdata = counter[CntPivotRejects];
+      RegCntLoadFails: rdata = counter[CntLoadFails];
+      RegCntCompletionErr: rdata = counter[CntCompletionErr];
       RegScrubInterval: rdata = scrub_interval_q;
       default: rdata = '0;
     endcase
@@ -478,11 +415,9 @@ module omp_regs
   // The load descriptor is captured at START, so it stays stable for the whole load.
   logic load_start_write;
   logic load_abort_write;
-  logic load_failed;
 
   assign load_start_write = write && (offset == RegLoadCtrl) && start_bit;
   assign load_abort_write = write && (offset == RegLoadCtrl) && abort_bit;
-  assign load_failed      = load_done_i && (load_status_i != LoadOk);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -509,100 +444,6 @@ module omp_regs
     end
   end
 
-  // SIDE LOG ENTRIES
-  logic           [NumSide-1:0] side_event;
-  omp_log_entry_t               side_new     [NumSide];
-  logic           [NumSide-1:0] side_drop;
-  logic                         scrub_double;
-  logic                         dma_double;
-  logic                         ls_double;
-  logic                         load_ecc;  // the load buffer decided the load's READ_ERROR
-  omp_err_src_e                 load_source;
-
-  assign scrub_double = scrub_event_valid_i && scrub_event_i.uncorrectable;
-  assign dma_double   = dma_ecc_valid_i && dma_ecc_i.uncorrectable;
-  assign ls_double    = ls_ecc_valid_i && ls_ecc_i.uncorrectable;
-  assign load_ecc     = load_ecc_q || dma_double;
-
-  always_comb begin
-    unique case (load_status_i)
-      LoadCrcError:  load_source = ErrSrcLoadCrc;
-      LoadReadError: load_source = ErrSrcLoadRead;
-      LoadAborted:   load_source = ErrSrcLoadAbort;
-      LoadBadShape:  load_source = ErrSrcLoadShape;
-      default:       load_source = ErrSrcNone;
-    endcase
-  end
-
-  // A READ_ERROR caused by the load buffer is already in the log as its LOADBUF_ECC entry.
-  always_comb begin
-    side_event[SideLoad] = load_failed && !((load_status_i == LoadReadError) && load_ecc);
-    side_new[SideLoad] = '0;
-    side_new[SideLoad].code = 8'(load_status_i);
-    side_new[SideLoad].source = load_source;
-    side_new[SideLoad].kind = LogKindDict;
-    side_new[SideLoad].info = load_desc_q.dict_id;
-    side_new[SideLoad].detail = {31'd0, load_desc_q.slot};
-
-    side_event[SideScrub] = scrub_double;
-    side_new[SideScrub] = '0;
-    side_new[SideScrub].code = CodeEcc;
-    side_new[SideScrub].source = ErrSrcScrubber;
-    side_new[SideScrub].kind = LogKindDict;
-    side_new[SideScrub].info = slot_info_i[scrub_event_i.slot].dict_id;
-    side_new[SideScrub].detail = {
-      scrub_event_i.address, 7'd0, scrub_event_i.bank, scrub_event_i.slot
-    };
-
-    side_event[SideDma] = dma_double;
-    side_new[SideDma] = '0;
-    side_new[SideDma].code = CodeLoadRead;
-    side_new[SideDma].source = ErrSrcLoadBufEcc;
-    side_new[SideDma].kind = LogKindDict;
-    side_new[SideDma].info = load_desc_q.dict_id;
-    side_new[SideDma].detail = {31'd0, load_desc_q.slot};
-
-    side_event[SideLs] = ls_double;
-    side_new[SideLs] = '0;
-    side_new[SideLs].code = CodeEcc;
-    side_new[SideLs].source = ErrSrcRStoreEcc;
-    side_new[SideLs].kind = LogKindJob;
-    side_new[SideLs].ring_idx = ls_ecc_i.ring_idx;
-    side_new[SideLs].info = ls_ecc_tag_i;
-  end
-
-  assign side_drop = side_event & side_valid_q & ~side_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_valid_q <= '0;
-      for (int i = 0; i < NumSide; i++) begin
-        side_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < NumSide; i++) begin
-        if (side_event[i] && !side_drop[i]) begin
-          side_valid_q[i] <= 1'b1;
-          side_q[i]       <= side_new[i];
-        end else if (side_take[i]) begin
-          side_valid_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // A load that fails only because of a double-bit error in the load buffer is an ECC
-  // fault, so it is not counted as an AXI error.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_ecc_q <= 1'b0;
-    end else if (load_start_q) begin
-      load_ecc_q <= 1'b0;
-    end else if (dma_double) begin
-      load_ecc_q <= 1'b1;
-    end
-  end
-
   // INTERRUPT
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clear;
@@ -610,7 +451,7 @@ module omp_regs
   always_comb begin
     irq_set                = '0;
     irq_set[IrqCompletion] = events_i.completion;
-    irq_set[IrqError]      = log_push || (side_event != '0);
+    irq_set[IrqError]      = log_error;
     irq_set[IrqLoadDone]   = load_done_i;
     irq_clear              = (write && (offset == RegIrqStatus)) ? wdata[IrqW-1:0] : '0;
   end
@@ -622,54 +463,6 @@ module omp_regs
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q        <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  // COUNTERS
-  increment_t increment[NumCounters];
-
-  always_comb begin
-    increment[CntJobs] = increment_t'(events_i.completion);
-    increment[CntJobErrors] = increment_t'(events_i.job_error);
-    increment[CntEccCorrected] = increment_t'(ecc_valid_i && ecc_i.corrected)
-        + increment_t'(ls_ecc_valid_i && ls_ecc_i.corrected)
-        + increment_t'(dma_ecc_valid_i && dma_ecc_i.corrected)
-        + increment_t'(scrub_event_valid_i && scrub_event_i.corrected);
-    increment[CntEccFatal] = increment_t'(ecc_valid_i && ecc_i.uncorrectable)
-        + increment_t'(ls_double) + increment_t'(dma_double) + increment_t'(scrub_double);
-    increment[CntAxiErrors]     = increment_t'(events_i.axi_errors)
-        + increment_t'(load_done_i && (load_status_i == LoadReadError) && !load_ecc);
-    increment[CntWatchdog] = increment_t'(events_i.watchdogs);
-    increment[CntAborts] = increment_t'(events_i.abort_kill);
-    increment[CntAbortsIgnored] = increment_t'(events_i.abort_ignored);
-    increment[CntPivotRejects] = increment_t'(events_i.rejects);
-    increment[CntLoadFails] = increment_t'(load_failed);
-    increment[CntCompletionErr] = increment_t'(events_i.completion_err);
-  end
-
-  logic [2:0] lost_increment;
-
-  assign lost_increment = 3'(log_push && !log_in_ready) + 3'($countones(side_drop));
-
-  function automatic logic [15:0] sat_lost(logic [15:0] value, logic [2:0] lost);
-    logic [16:0] sum;
-    sum = {1'b0, value} + 17'(lost);
-    return sum[16] ? '1 : sum[15:0];
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < NumCounters; i++) begin
-        counter_q[i] <= '0;
-      end
-      log_lost_q <= '0;
-    end else begin
-      for (int i = 0; i < NumCounters; i++) begin
-        if (increment[i] != '0) begin
-          counter_q[i] <= sat_add(counter_q[i], increment[i]);
-        end
-      end
-      log_lost_q <= sat_lost(log_lost_q, lost_increment);
     end
   end
 
@@ -719,25 +512,8 @@ module omp_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_ptr_t'(cq_tail_i - cq_head_q) <= ring_ptr_t'(RingSpan));
 
-  a_load_log_not_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      side_event[SideLoad] |-> !side_drop[SideLoad]);
-
-  a_side_take_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      side_take
-  ) && ((side_take & ~side_valid_q) == '0));
-
-  a_side_waits_for_completer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_valid_i |-> side_take == '0);
-
-  a_ecc_fatal_sets_error :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_double || dma_double || ls_double |=> irq_status_q[IrqError]);
-
-  a_ecc_fatal_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scrub_double || dma_double || ls_double |=> counter_q[CntEccFatal] != '0);
+  a_error_sets_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_error |=> irq_status_q[IrqError]);
 
   a_start_not_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_start_q |-> !$past(load_running_q));

@@ -1,4 +1,4 @@
-// Submission ring fetch, descriptor checks, pilot reads, job offer, kills and retirement.
+// Job places from submission to done, with admission, job offer, watchdog and kills.
 module omp_ring_fetch
   import omp_pkg::*;
   import omp_jm_pkg::*;
@@ -79,9 +79,6 @@ module omp_ring_fetch
     output logic [CountW-1:0] rejects_o
 );
 
-  localparam int unsigned Places = 2;
-  localparam int unsigned PilotsPerBeat = 4;
-
   typedef enum logic [2:0] {
     PlaceFree      = 3'd0,
     PlaceFetch     = 3'd1,  // descriptor read and checks
@@ -91,20 +88,6 @@ module omp_ring_fetch
     PlaceOffered   = 3'd5,
     PlaceRunning   = 3'd6   // accepted by the sequencer, done not yet taken
   } place_stage_e;
-
-  typedef enum logic [2:0] {
-    FetchIdle   = 3'd0,
-    FetchReq    = 3'd1,
-    FetchData   = 3'd2,
-    FetchCheck  = 3'd3,
-    FetchDecide = 3'd4
-  } fetch_state_e;
-
-  typedef enum logic [1:0] {
-    PilotIdle = 2'd0,
-    PilotReq  = 2'd1,
-    PilotWait = 2'd2
-  } pilot_state_e;
 
   // PLACES
   place_stage_e        stage_q                                           [      Places];
@@ -118,20 +101,6 @@ module omp_ring_fetch
   logic                oldest_q;
 
   // SHARED STATE
-  ring_ptr_t           sq_head_q;
-  fetch_state_e        fetch_state_q;
-  logic                fetch_place_q;
-  logic         [ 1:0] beat_q;
-  logic                desc_req_valid_q;
-  omp_dma_req_t        desc_req_q;
-  logic                invalid_q;
-  pilot_state_e        pilot_state_q;
-  logic                pilot_place_q;
-  logic                pilot_req_valid_q;
-  omp_dma_req_t        pilot_req_q;
-  logic                buffer_busy_q;  // pilot buffer owned by a job
-  logic                buffer_full_q;  // and its pilots have all arrived
-  logic                buffer_place_q;
   logic                job_valid_q;
   omp_job_t            job_q;
   logic                offer_place_q;
@@ -140,10 +109,6 @@ module omp_ring_fetch
   logic                kill_valid_q;
   logic                kill_wait_q;
   ring_idx_t           kill_idx_q;
-  logic                rec_valid_q;
-  omp_jm_rec_t         rec_q;
-  logic                dead_valid_q                                      [ReorderDepth];
-  omp_jm_dead_t        dead_q                                            [ReorderDepth];
 
   // PLACE ORDER
   logic                valid                                             [      Places];
@@ -169,92 +134,35 @@ module omp_ring_fetch
     free_place = valid[0];
   end
 
-  // FETCH ADMISSION
-  // A descriptor is consumed only with a completion entry reserved for it and a place in the
-  // reorder table, so every consumed entry can complete without stalling half way.
-  ring_ptr_t reserved;
-  ring_ptr_t in_flight;
-  logic      start_fetch;
+  // WIRES OF THE PARTS
+  logic        rec_valid;
+  logic        done_from;
+  ring_ptr_t   sq_head;
+  logic        alloc;
+  logic        fetch_place;
+  logic        beat_write;
+  logic [1:0]  beat_index;
+  logic        desc_done;
+  logic        desc_err;
+  logic        checking;
+  logic        deciding;
+  logic        check_fail;
+  omp_status_e check_status;
+  logic        pilot_start;
+  logic        pilot_pick;
+  logic        pilot_pick_valid;
+  logic        pilot_idle;
+  logic        pilot_place;
+  logic        pilot_done;
+  logic        pilot_err;
+  logic        buffer_busy;
+  logic        buffer_full;
+  logic        buffer_place;
 
-  assign reserved = sq_head_q - cq_head_i;
-  assign in_flight = sq_head_q - cq_tail_i;
-  assign start_fetch = enable_i && (fetch_state_q == FetchIdle) && (sq_head_q != sq_tail_i)
-      && free_valid && (reserved < ring_ptr_t'(RingSpan))
-      && (in_flight < ring_ptr_t'(ReorderDepth));
-
-  // DESCRIPTOR CHECKS
-  // The tag travels with the descriptor and is never checked.
-  /* verilator lint_off UNUSEDSIGNAL */
-  omp_desc_t                  check_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       field_invalid;
-  logic           [MW+NW-1:0] entries;
-  logic                       slot_not_ready;
-  logic                       slot_mismatch;
-  omp_slot_info_t             slot_info;
-  logic                       desc_err;
-  logic                       check_fail;
-  omp_status_e                check_status;
-
-  assign check_desc = desc_q[fetch_place_q];
-  assign entries = check_desc.m[MW-1:0] * check_desc.n[NW-1:0];
-
-  always_comb begin
-    field_invalid = 1'b0;
-    if ((check_desc.m == '0) || (check_desc.m > 16'(Cfg.m_max))) field_invalid = 1'b1;
-    if ((check_desc.n == '0) || (check_desc.n > 16'(Cfg.n_max))) field_invalid = 1'b1;
-    if (entries > (MW + NW)'(SlotEntries)) field_invalid = 1'b1;
-    if ((check_desc.k == '0) || (16'(check_desc.k) > 16'(Cfg.k_max))) field_invalid = 1'b1;
-    if ((16'(check_desc.k) > check_desc.m) || (16'(check_desc.k) > check_desc.n)) begin
-      field_invalid = 1'b1;
-    end
-    if (check_desc.flags != '0) field_invalid = 1'b1;
-    if ((check_desc.pilot_addr[3:0] != '0) || (check_desc.pilot_addr[63:AddrW] != '0)) begin
-      field_invalid = 1'b1;
-    end
-    if ((check_desc.result_addr[3:0] != '0) || (check_desc.result_addr[63:AddrW] != '0)) begin
-      field_invalid = 1'b1;
-    end
-    // NaN, infinity, or below zero (minus zero is allowed)
-    if ((check_desc.threshold[30:23] == 8'hFF)
-        || (check_desc.threshold[31] && (check_desc.threshold[30:0] != '0))) begin
-      field_invalid = 1'b1;
-    end
-  end
-
-  // A load start in the check cycle is ordered first, so its slot counts as LOADING.
-  assign slot_info = slot_info_i[check_desc.slot];
-  assign slot_not_ready = (slot_info.state != SlotValid)
-      || (load_start_i && (load_slot_i == check_desc.slot));
-  assign slot_mismatch = (slot_info.m != check_desc.m[MW-1:0])
-      || (slot_info.n != check_desc.n[NW-1:0]) || (slot_info.dict_id != check_desc.dict_id);
-  assign desc_err = desc_done_resp_i != RespOkay && desc_done_resp_i != RespExokay;
-
-  always_comb begin
-    check_fail   = 1'b1;
-    check_status = StatusOk;
-    if (invalid_q) begin
-      check_status = StatusDescInvalid;
-    end else if (slot_not_ready) begin
-      check_status = StatusDictNotReady;
-    end else if (slot_mismatch) begin
-      check_status = StatusDictMismatch;
-    end else begin
-      check_fail = 1'b0;
-    end
-  end
-
-  // PILOT READ COMPLETION
-  logic pilot_done;
-  logic pilot_err;
-
-  assign pilot_done = (pilot_state_q == PilotWait) && pilot_done_valid_i;
-  assign pilot_err  = pilot_done_resp_i != RespOkay && pilot_done_resp_i != RespExokay;
 
   // PER-PLACE EVENTS
   logic               handshake;
   logic               done_take;
-  logic               desc_done;
   logic               done_match     [Places];  // this place's done is offered
   logic               is_fetch       [Places];
   logic               is_pilot       [Places];
@@ -275,13 +183,12 @@ module omp_ring_fetch
   logic               buffer_release;
 
   assign handshake = job_valid_q && job_ready_i;
-  assign done_take = done_valid_i && !rec_valid_q;
-  assign desc_done = (fetch_state_q == FetchData) && desc_done_valid_i;
+  assign done_take = done_valid_i && !rec_valid;
 
   always_comb begin
     for (int p = 0; p < Places; p++) begin
-      is_fetch[p]   = (stage_q[p] == PlaceFetch) && (fetch_place_q == 1'(p));
-      is_pilot[p]   = (stage_q[p] == PlacePilotRead) && (pilot_place_q == 1'(p));
+      is_fetch[p]   = (stage_q[p] == PlaceFetch) && (fetch_place == 1'(p));
+      is_pilot[p]   = (stage_q[p] == PlacePilotRead) && (pilot_place == 1'(p));
       done_match[p] = accepted[p] && done_valid_i && (done_i.ring_idx == ring_idx_q[p]);
 
       // retirement on an error of the job's own
@@ -292,7 +199,7 @@ module omp_ring_fetch
         err_retire[p] = 1'b1;
         err_status[p] = StatusDescReadErr;
         err_source[p] = ErrSrcDescRead;
-      end else if (is_fetch[p] && (fetch_state_q == FetchDecide) && check_fail) begin
+      end else if (is_fetch[p] && deciding && check_fail) begin
         err_retire[p] = 1'b1;
         err_status[p] = check_status;
         err_source[p] = ErrSrcDescCheck;
@@ -305,8 +212,8 @@ module omp_ring_fetch
       // a killed place leaves once none of its reads is outstanding
       unique case (stage_q[p])
         PlaceFetch:
-        reads_quiet[p] = desc_done || (fetch_state_q == FetchCheck)
-            || (fetch_state_q == FetchDecide);
+        reads_quiet[p] = desc_done || checking
+            || deciding;
         PlacePilotWait, PlaceReady: reads_quiet[p] = 1'b1;
         PlacePilotRead: reads_quiet[p] = is_pilot[p] && pilot_done;
         PlaceOffered: reads_quiet[p] = !handshake;
@@ -353,40 +260,90 @@ module omp_ring_fetch
     end
   end
 
+  // READS
+  omp_job_fetch #(
+      .Cfg(Cfg)
+  ) u_job_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_i),
+      .sq_base_i         (sq_base_i),
+      .sq_tail_i         (sq_tail_i),
+      .cq_head_i         (cq_head_i),
+      .cq_tail_i         (cq_tail_i),
+      .sq_head_o         (sq_head),
+      .fetching_o        (fetching_o),
+      .desc_req_valid_o  (desc_req_valid_o),
+      .desc_req_ready_i  (desc_req_ready_i),
+      .desc_req_o        (desc_req_o),
+      .desc_beat_valid_i (desc_beat_valid_i),
+      .desc_done_valid_i (desc_done_valid_i),
+      .desc_done_resp_i  (desc_done_resp_i),
+      .pilot_req_valid_o (pilot_req_valid_o),
+      .pilot_req_ready_i (pilot_req_ready_i),
+      .pilot_req_o       (pilot_req_o),
+      .pilot_done_valid_i(pilot_done_valid_i),
+      .pilot_done_resp_i (pilot_done_resp_i),
+      .slot_info_i       (slot_info_i),
+      .load_start_i      (load_start_i),
+      .load_slot_i       (load_slot_i),
+      .free_valid_i      (free_valid),
+      .free_place_i      (free_place),
+      .fetch_retire_i    (retire[fetch_place]),
+      .check_desc_i      (desc_q[fetch_place]),
+      .start_fetch_o     (alloc),
+      .fetch_place_o     (fetch_place),
+      .beat_write_o      (beat_write),
+      .beat_index_o      (beat_index),
+      .desc_done_o       (desc_done),
+      .desc_err_o        (desc_err),
+      .checking_o        (checking),
+      .deciding_o        (deciding),
+      .check_fail_o      (check_fail),
+      .check_status_o    (check_status),
+      .pilot_start_i     (pilot_start),
+      .pilot_pick_i      (pilot_pick),
+      .pick_addr_i       (desc_q[pilot_pick].pilot_addr[AddrW-1:0]),
+      .pick_m_i          (desc_q[pilot_pick].m),
+      .buffer_release_i  (buffer_release),
+      .pilot_idle_o      (pilot_idle),
+      .pilot_place_o     (pilot_place),
+      .pilot_done_o      (pilot_done),
+      .pilot_err_o       (pilot_err),
+      .buffer_busy_o     (buffer_busy),
+      .buffer_full_o     (buffer_full),
+      .buffer_place_o    (buffer_place)
+  );
+
   // PILOT BUFFER RELEASE
   logic buffer_owner_gone;
   logic buffer_handed;  // pilots complete and their job offered or accepted
   logic kill_ends;
 
-  assign buffer_handed = buffer_full_q && ((stage_q[buffer_place_q] == PlaceOffered)
-      || accepted[buffer_place_q]);
+  assign buffer_handed = buffer_full && ((stage_q[buffer_place] == PlaceOffered)
+      || accepted[buffer_place]);
 
   // A kill ends with its acknowledgement or with the killed job's done, whichever comes
   // first, because the done always follows the end of the job's datapath work.
   assign kill_ends = kill_wait_q && (kill_ack_i || (done_take && (done_i.ring_idx == kill_idx_q)));
 
   always_comb begin
-    buffer_owner_gone = retire[buffer_place_q];
-    if (done_take && done_match[buffer_place_q]) begin
+    buffer_owner_gone = retire[buffer_place];
+    if (done_take && done_match[buffer_place]) begin
       buffer_owner_gone = 1'b1;
     end
-    if (kill_ends && accepted[buffer_place_q] && (ring_idx_q[buffer_place_q] == kill_idx_q)) begin
+    if (kill_ends && accepted[buffer_place] && (ring_idx_q[buffer_place] == kill_idx_q)) begin
       buffer_owner_gone = 1'b1;
     end
-    buffer_release = buffer_busy_q && (buffer_owner_gone || (pilot_free_i && buffer_handed));
+    buffer_release = buffer_busy && (buffer_owner_gone || (pilot_free_i && buffer_handed));
   end
 
   // PLACE UPDATE
-  logic alloc;
   logic offer;
-  logic pilot_start;
-  logic pilot_pick;
-  logic pilot_pick_valid;
   logic kill_pick_valid;
   logic kill_pick;
   logic valid_next[Places];
 
-  assign alloc = start_fetch;
   // A job is offered only while the sequencer shows it can take one, so a job that waits for
   // the array is still a prefetched job and can be retired without reaching the sequencer.
   assign offer = !job_valid_q && job_ready_i && candidate_valid
@@ -411,7 +368,7 @@ module omp_ring_fetch
     end
   end
 
-  assign pilot_start = (pilot_state_q == PilotIdle) && !buffer_busy_q && pilot_pick_valid
+  assign pilot_start = pilot_idle && !buffer_busy && pilot_pick_valid
       && !retire[pilot_pick];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -441,7 +398,7 @@ module omp_ring_fetch
           end
           unique case (stage_q[p])
             PlaceFetch:
-            if ((fetch_state_q == FetchDecide) && !check_fail && (fetch_place_q == 1'(p))) begin
+            if (deciding && !check_fail && (fetch_place == 1'(p))) begin
               stage_q[p] <= PlacePilotWait;
             end
             PlacePilotWait: if (pilot_start && (pilot_pick == 1'(p))) stage_q[p] <= PlacePilotRead;
@@ -462,8 +419,8 @@ module omp_ring_fetch
         end
 
         // descriptor beats land straight in the place
-        if (is_fetch[p] && (fetch_state_q == FetchData) && desc_beat_valid_i) begin
-          unique case (beat_q)
+        if (is_fetch[p] && beat_write) begin
+          unique case (beat_index)
             2'd0: begin
               desc_q[p].tag     <= desc_beat_data_i[31:0];
               desc_q[p].m       <= desc_beat_data_i[47:32];
@@ -489,7 +446,7 @@ module omp_ring_fetch
         if (stage_q[p] == PlaceFree && alloc && (free_place == 1'(p))) begin
           ecc_fatal_q[p] <= 1'b0;
           stage_q[p]     <= PlaceFetch;
-          ring_idx_q[p]  <= sq_head_q[RingIdxW-1:0];
+          ring_idx_q[p]  <= sq_head[RingIdxW-1:0];
           kill_q[p]      <= KillNone;
           kill_sent_q[p] <= 1'b0;
           watchdog_q[p]  <= '0;
@@ -504,93 +461,6 @@ module omp_ring_fetch
         oldest_q <= valid_next[!free_place] ? !free_place : free_place;
       end else if (!valid_next[oldest_q] && valid_next[!oldest_q]) begin
         oldest_q <= !oldest_q;
-      end
-    end
-  end
-
-  // FETCHER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sq_head_q        <= '0;
-      fetch_state_q    <= FetchIdle;
-      fetch_place_q    <= 1'b0;
-      beat_q           <= '0;
-      desc_req_valid_q <= 1'b0;
-      desc_req_q       <= '0;
-      invalid_q        <= 1'b0;
-    end else begin
-      unique case (fetch_state_q)
-        FetchIdle:
-        if (start_fetch) begin
-          fetch_state_q    <= FetchReq;
-          fetch_place_q    <= free_place;
-          beat_q           <= '0;
-          desc_req_valid_q <= 1'b1;
-          desc_req_q.addr  <= sq_base_i + addr_t'({sq_head_q[RingIdxW-1:0], 6'd0});
-          desc_req_q.beats <= BeatCountW'(DescBeats);
-        end
-        FetchReq:
-        if (desc_req_ready_i) begin
-          desc_req_valid_q <= 1'b0;
-          fetch_state_q    <= FetchData;
-        end
-        FetchData: begin
-          if (desc_beat_valid_i) begin
-            beat_q <= beat_q + 1'b1;
-          end
-          if (desc_done_valid_i) begin
-            sq_head_q     <= sq_head_q + 1'b1;
-            fetch_state_q <= retire[fetch_place_q] ? FetchIdle : FetchCheck;
-          end
-        end
-        FetchCheck: begin
-          invalid_q     <= field_invalid;
-          fetch_state_q <= retire[fetch_place_q] ? FetchIdle : FetchDecide;
-        end
-        FetchDecide: fetch_state_q <= FetchIdle;
-        default: fetch_state_q <= FetchIdle;
-      endcase
-    end
-  end
-
-  // PILOT READER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pilot_state_q     <= PilotIdle;
-      pilot_place_q     <= 1'b0;
-      pilot_req_valid_q <= 1'b0;
-      pilot_req_q       <= '0;
-      buffer_busy_q     <= 1'b0;
-      buffer_full_q     <= 1'b0;
-      buffer_place_q    <= 1'b0;
-    end else begin
-      unique case (pilot_state_q)
-        PilotIdle:
-        if (pilot_start) begin
-          pilot_state_q     <= PilotReq;
-          pilot_place_q     <= pilot_pick;
-          pilot_req_valid_q <= 1'b1;
-          pilot_req_q.addr  <= desc_q[pilot_pick].pilot_addr[AddrW-1:0];
-          pilot_req_q.beats <= BeatCountW'((desc_q[pilot_pick].m + 16'(PilotsPerBeat - 1)) >> 2);
-        end
-        PilotReq:
-        if (pilot_req_ready_i) begin
-          pilot_req_valid_q <= 1'b0;
-          pilot_state_q     <= PilotWait;
-        end
-        PilotWait: if (pilot_done_valid_i) pilot_state_q <= PilotIdle;
-        default:   pilot_state_q <= PilotIdle;
-      endcase
-
-      if (pilot_start) begin
-        buffer_busy_q  <= 1'b1;
-        buffer_full_q  <= 1'b0;
-        buffer_place_q <= pilot_pick;
-      end else if (buffer_release) begin
-        buffer_busy_q <= 1'b0;
-        buffer_full_q <= 1'b0;
-      end else if (pilot_done && !pilot_err) begin
-        buffer_full_q <= 1'b1;
       end
     end
   end
@@ -663,122 +533,46 @@ module omp_ring_fetch
     end
   end
 
-  // DONE CAPTURE
-  logic           done_from;
-  logic           done_killed;
-  logic           seq_fault;
-  omp_status_e    done_status;
-  omp_jm_faults_t done_faults;
+  // HAND-OFF TO THE COMPLETER
+  logic        checked [Places];  // passed its checks, holds its slot
 
-  assign done_from   = done_match[1];
-  assign done_killed = kill_q[done_from] != KillNone;
-  assign seq_fault   = done_i.status == StatusEccUncorrectable;
+  assign done_from = done_match[1];
 
-  // The sequencer's own fault was found before its done record, and so before any kill it
-  // did not see. An R store double-bit error is found during the back substitution, after
-  // the sequencer's faults, and decides only if no kill came first. Its log entry went in
-  // when it was found.
   always_comb begin
-    done_faults = '0;
-    if (done_killed ? seq_fault : (done_i.status != StatusOk)) begin
-      done_status        = done_i.status;
-      done_faults.source = done_i.err_src;
-    end else if (ecc_fatal[done_from]) begin
-      done_status        = StatusEccUncorrectable;
-      done_faults.source = ErrSrcRStoreEcc;
-      done_faults.logged = 1'b1;
-    end else if (done_killed) begin
-      done_status        = kill_status(kill_q[done_from]);
-      done_faults.source = kill_source(kill_q[done_from]);
-    end else begin
-      done_status        = StatusOk;
-    end
-    if (done_killed && (done_faults.source != kill_source(kill_q[done_from]))) begin
-      done_faults.later = kill_source(kill_q[done_from]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_valid_q <= 1'b0;
-      rec_q       <= '0;
-    end else begin
-      if (done_take) begin
-        rec_valid_q       <= 1'b1;
-        rec_q.ring_idx    <= done_i.ring_idx;
-        rec_q.tag         <= desc_q[done_from].tag;
-        rec_q.result_addr <= desc_q[done_from].result_addr[AddrW-1:0];
-        rec_q.killed      <= kill_q[done_from] != KillNone;
-        rec_q.rset        <= rset_q[done_from];
-        rec_q.watchdog    <= watchdog_q[done_from];
-        rec_q.slot_use    <= desc_q[done_from].slot ? 2'b10 : 2'b01;
-        rec_q.status      <= done_status;
-        rec_q.faults      <= done_faults;
-        // a killed job reports no result
-        if (kill_q[done_from] != KillNone) begin
-          rec_q.stop       <= StopNone;
-          rec_q.support    <= '0;
-          rec_q.iterations <= '0;
-          rec_q.rejects    <= '0;
-        end else begin
-          rec_q.stop       <= done_i.stop;
-          rec_q.support    <= done_i.support;
-          rec_q.iterations <= done_i.iterations;
-          rec_q.rejects    <= done_i.rejects;
-        end
-      end else if (rec_pop_i) begin
-        rec_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // RETIRED JOBS
-  reorder_idx_t expected;
-
-  assign expected = cq_tail_i[ReorderW-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int e = 0; e < ReorderDepth; e++) begin
-        dead_valid_q[e] <= 1'b0;
-        dead_q[e]       <= '0;
-      end
-    end else begin
-      for (int e = 0; e < ReorderDepth; e++) begin
-        if (dead_pop_i && (expected == ReorderW'(e))) begin
-          dead_valid_q[e] <= 1'b0;
-        end
-        for (int p = 0; p < Places; p++) begin
-          if (retire[p] && (ring_idx_q[p][ReorderW-1:0] == ReorderW'(e))) begin
-            dead_valid_q[e]       <= 1'b1;
-            dead_q[e].tag         <= retire_tag[p];
-            dead_q[e].status      <= retire_status[p];
-            dead_q[e].faults      <= retire_faults[p];
-            dead_q[e].slot_use[0] <= (stage_q[p] != PlaceFetch) && !desc_q[p].slot;
-            dead_q[e].slot_use[1] <= (stage_q[p] != PlaceFetch) && desc_q[p].slot;
-          end
-        end
-      end
-    end
-  end
-
-  // SLOTS IN USE
-  always_comb begin
-    slot_use_o = '0;
     for (int p = 0; p < Places; p++) begin
-      if (valid[p] && (stage_q[p] != PlaceFetch)) begin
-        slot_use_o[desc_q[p].slot] = 1'b1;
-      end
-    end
-    if (rec_valid_q) begin
-      slot_use_o = slot_use_o | rec_q.slot_use;
-    end
-    for (int e = 0; e < ReorderDepth; e++) begin
-      if (dead_valid_q[e]) begin
-        slot_use_o = slot_use_o | dead_q[e].slot_use;
-      end
+      checked[p] = valid[p] && (stage_q[p] != PlaceFetch);
     end
   end
+
+  omp_job_handoff u_job_handoff (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .done_take_i      (done_take),
+      .done_from_i      (done_from),
+      .done_i           (done_i),
+      .ring_idx_i       (ring_idx_q),
+      .desc_i           (desc_q),
+      .kill_i           (kill_q),
+      .ecc_fatal_i      (ecc_fatal),
+      .rset_i           (rset_q),
+      .watchdog_i       (watchdog_q),
+      .accepted_i       (accepted),
+      .checked_i        (checked),
+      .retire_i         (retire),
+      .retire_tag_i     (retire_tag),
+      .retire_status_i  (retire_status),
+      .retire_faults_i  (retire_faults),
+      .tail_idx_i       (cq_tail_i[ReorderW-1:0]),
+      .rec_valid_o      (rec_valid),
+      .rec_o            (rec_o),
+      .rec_pop_i        (rec_pop_i),
+      .dead_valid_o     (dead_valid_o),
+      .dead_o           (dead_o),
+      .dead_pop_i       (dead_pop_i),
+      .slot_use_o       (slot_use_o),
+      .ls_ecc_ring_idx_i(ls_ecc_ring_idx_i),
+      .ls_ecc_tag_o     (ls_ecc_tag_o)
+  );
 
   // EVENTS
   logic any_abort_hit;
@@ -790,52 +584,19 @@ module omp_ring_fetch
   assign abort_ignored_o = abort_valid_i && !any_abort_hit;
   assign rejects_o = done_take ? done_i.rejects : '0;
 
-  // TAG OF THE JOB NAMED BY AN LS FLAG
-  always_comb begin
-    ls_ecc_tag_o = '0;
-    for (int p = 0; p < Places; p++) begin
-      if (accepted[p] && (ring_idx_q[p] == ls_ecc_ring_idx_i)) begin
-        ls_ecc_tag_o = desc_q[p].tag;
-      end
-    end
-    if (rec_valid_q && (rec_q.ring_idx == ls_ecc_ring_idx_i)) begin
-      ls_ecc_tag_o = rec_q.tag;
-    end
-  end
-
   // OUTPUTS
-  assign sq_head_o = sq_head_q;
-  assign fetching_o = fetch_state_q != FetchIdle;
-  assign desc_req_valid_o = desc_req_valid_q;
-  assign desc_req_o = desc_req_q;
-  assign pilot_req_valid_o = pilot_req_valid_q;
-  assign pilot_req_o = pilot_req_q;
+  assign sq_head_o = sq_head;
   assign job_valid_o = job_valid_q;
   assign job_o = job_q;
-  assign pilot_ready_o = buffer_busy_q && buffer_handed;
-  assign done_ready_o = !rec_valid_q;
+  assign pilot_ready_o = buffer_busy && buffer_handed;
+  assign done_ready_o = !rec_valid;
   assign kill_valid_o = kill_valid_q;
   assign kill_busy_o = kill_wait_q;
   assign kill_ring_idx_o = kill_idx_q;
-  assign rec_valid_o = rec_valid_q;
-  assign rec_o = rec_q;
-  assign dead_valid_o = dead_valid_q[expected];
-  assign dead_o = dead_q[expected];
+  assign rec_valid_o = rec_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_desc_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_req_valid_o && !desc_req_ready_i |=> desc_req_valid_o && $stable(
-      desc_req_o
-  ));
-
-  a_pilot_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pilot_req_valid_o && !pilot_req_ready_i |=> pilot_req_valid_o && $stable(
-      pilot_req_o
-  ));
-
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i && !retire[offer_place_q] |=> job_valid_o
@@ -851,14 +612,6 @@ module omp_ring_fetch
       kill_valid_o |-> (accepted[0] && (ring_idx_q[0] == kill_ring_idx_o))
       || (accepted[1] && (ring_idx_q[1] == kill_ring_idx_o)));
 
-  a_desc_beats_in_fetch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_beat_valid_i || desc_done_valid_i |-> fetch_state_q == FetchData);
-
-  a_pilot_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pilot_done_valid_i |-> pilot_state_q == PilotWait);
-
   a_done_names_running_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid_i |-> done_match[0] || done_match[1]);
@@ -873,17 +626,7 @@ module omp_ring_fetch
 
   a_pilot_free_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pilot_free_i |-> buffer_busy_q && buffer_handed);
-
-  a_no_retire_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire[0] && retire[1] |-> ring_idx_q[0][ReorderW-1:0] != ring_idx_q[1][ReorderW-1:0]);
-
-  for (genvar p = 0; p < Places; p++) begin : g_place_assert
-    a_retire_slot_empty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        retire[p] |-> !dead_valid_q[ring_idx_q[p][ReorderW-1:0]]);
-  end
+      pilot_free_i |-> buffer_busy && buffer_handed);
 
   a_places_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -892,21 +635,17 @@ module omp_ring_fetch
 
   a_reorder_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_ptr_t'(sq_head_q - cq_tail_i) <= ring_ptr_t'(ReorderDepth));
+      ring_ptr_t'(sq_head - cq_tail_i) <= ring_ptr_t'(ReorderDepth));
 
   a_admitted_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ring_ptr_t'(sq_head_q - cq_head_i) <= ring_ptr_t'(RingSpan));
+      ring_ptr_t'(sq_head - cq_head_i) <= ring_ptr_t'(RingSpan));
 
   // the LS unit reads R during the named job's back substitution, before its done
   a_ls_ecc_names_running_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ls_ecc_fatal_i |-> (accepted[0] && (ring_idx_q[0] == ls_ecc_ring_idx_i))
       || (accepted[1] && (ring_idx_q[1] == ls_ecc_ring_idx_i)));
-
-  a_ls_ecc_status :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_take && ecc_fatal[done_from] |=> rec_q.status != StatusOk);
 
   a_set_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -348,17 +348,27 @@ code    load status      meaning
 Watchdog and abort
 ------------------
 
-A job's watchdog counts the cycles from its acceptance by the array until
-its completion entry is written, and pauses while the job waits only for
-an earlier job (for the LS unit, or for its turn to write its result or
-its completion). When the count reaches WATCHDOG_LIMIT the job is killed
-with status WATCHDOG. An ABORT write naming the ring index of an admitted
-job kills it with status ABORTED. A killed job stops its own datapath
-work, waits for its own outstanding AXI responses, and completes in ring
-order. The job after it is admitted within 2,000 cycles of the last of
-those responses. A killed job that had not reached the array frees its
-prefetch place and the pilot buffer only once its last read response has
-arrived.
+A job's watchdog counts the cycles from the first cycle in which the
+array is free for it until its completion entry is written. The array is
+free for the oldest job it has not yet accepted whenever the sequencer can
+take a job, whether or not that job's descriptor and pilots have arrived,
+so a job held up by a slow read is caught. The count pauses while the job
+waits only for an earlier job (for the LS unit, for a free result set, or
+for its turn to write its result or its completion). When the count
+reaches WATCHDOG_LIMIT the job is killed with status WATCHDOG. An ABORT
+write naming the ring index of an admitted job kills it with status
+ABORTED. A killed job stops its own datapath work, waits for its own
+outstanding AXI responses, and completes in ring order. A killed job that
+had not reached the array frees its prefetch place and the pilot buffer
+only once its last read response has arrived.
+
+Admission is not seen at the ports, so the bound on it is stated as the
+next read. After a job fails (AXI error, watchdog expiry or abort), the
+engine issues the next job read within 2,000 cycles of the later of the
+abort write and the failed job's last outstanding response, when such a
+read is due. The next job read is the descriptor read of the next
+unfetched entry, or the pilot read of the next job whose descriptor was
+read earlier. A job fetched earlier counts as admitted already.
 
 Job flow and ordering
 ---------------------

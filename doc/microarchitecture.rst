@@ -60,8 +60,9 @@ Job handshake
 
 - The job manager offers admitted jobs in ring order on ``job_valid`` /
   ``job_ready``. The sequencer raises ``job_ready`` as a level when the
-  array is free for a new job, and the watchdog of the accepted job starts
-  in the transfer cycle. This handshake is the one exception to the rule
+  array is free for a new job. While it is high, the watchdog of the
+  oldest job not yet accepted runs, whether or not that job is ready to be
+  offered. This handshake is the one exception to the rule
   above: the job manager raises ``job_valid`` only while ``job_ready`` is
   high, because a prefetched job that is aborted must be able to leave
   without reaching the sequencer. Once raised, ``job_valid`` holds until
@@ -84,12 +85,48 @@ Job handshake
   manager logs it as the job's deciding fault. For a killed job it keeps
   only an ECC_UNCORRECTABLE done, because the sequencer reported that
   before it saw the kill.
+- ``ls_wait`` is high, with ``ls_wait_ring_idx``, while an accepted job is
+  stalled only because the LS unit or the R store still serves an earlier
+  job's back substitution. The job manager pauses that job's watchdog for
+  as long as it is high.
 - ``kill_valid`` is a one-cycle pulse with a ring index and stops that job
   only. One kill is outstanding at a time. It ends with ``kill_ack`` once
   the named job's datapath work has stopped, or with that job's done,
   whichever comes first. A kill that names a job in back substitution
   stops the LS unit's solve, which still pulses ``bs_done_valid`` for the
   job once its pipelines are empty.
+
+Job manager
+-----------
+
+The job manager is built from parts that meet in ``omp_job_mgr``:
+
+======================  ======================================================
+module                  role
+======================  ======================================================
+``omp_regs``            APB4 register file, load control, interrupt
+``omp_errlog``          error log with its waiting side entries, counters
+``omp_ring_fetch``      the two job places, job offer, watchdog, kills
+``omp_job_fetch``       descriptor reads and checks, pilot reads, pilot buffer
+``omp_job_handoff``     done capture and the table of retired jobs
+``omp_completer``       result-buffer and completion-entry writes
+======================  ======================================================
+
+- A consumed descriptor takes one of two places, which it keeps from the
+  descriptor read until its done is taken or it is retired. The places
+  follow each other in ring order, so at most one job runs and one is
+  prefetched.
+- A job that dies before the array is retired into an eight-entry table
+  indexed by the low ring-index bits. The completer takes the entry at
+  CQ_TAIL from that table, or else the next done, so completions leave in
+  ring order.
+- Each job carries its deciding fault and at most one later fault found
+  before the completer takes it (a failed read after an abort, or a kill
+  after an ECC_UNCORRECTABLE done). The completer pushes them in that
+  order and then the faults of its own writes, one entry a cycle.
+- The R store, load-buffer, scrubber and load-end entries wait one deep
+  per source in ``omp_errlog`` and enter the log in cycles without a job
+  entry.
 
 Dictionary reads
 ----------------
@@ -223,4 +260,7 @@ manager, which counts them, logs double-bit errors and decides job status:
   the load with READ_ERROR.
 - Q-store and pilot-buffer double-bit errors go to the sequencer through
   the orthogonalizer's status and end the job with ECC_UNCORRECTABLE at
-  the end of its current phase.
+  the end of its current phase. The sequencer also passes every Q-store
+  and pilot-buffer row read with a finding to the job manager
+  (``qstore_ecc_valid_o``, ``pilot_ecc_valid_o``), which only counts it,
+  because the job's status and log entry come with its done.

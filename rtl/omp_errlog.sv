@@ -33,6 +33,15 @@ module omp_errlog
     /* verilator lint_off UNUSEDSIGNAL */
     input omp_ecc_flag_t           dma_ecc_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // a job's status comes with its done, so only the counters use these two
+    input logic                    qstore_ecc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input omp_ecc_flag_t           qstore_ecc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    pilot_ecc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input omp_ecc_flag_t           pilot_ecc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    scrub_event_valid_i,
     input omp_scrub_event_t        scrub_event_i,
     input omp_jm_events_t          events_i,
@@ -230,9 +239,13 @@ module omp_errlog
     increment[CntEccCorrected] = increment_t'(ecc_valid_i && ecc_i.corrected)
         + increment_t'(ls_ecc_valid_i && ls_ecc_i.corrected)
         + increment_t'(dma_ecc_valid_i && dma_ecc_i.corrected)
-        + increment_t'(scrub_event_valid_i && scrub_event_i.corrected);
+        + increment_t'(scrub_event_valid_i && scrub_event_i.corrected)
+        + increment_t'(qstore_ecc_valid_i && qstore_ecc_i.corrected)
+        + increment_t'(pilot_ecc_valid_i && pilot_ecc_i.corrected);
     increment[CntEccFatal] = increment_t'(ecc_valid_i && ecc_i.uncorrectable)
-        + increment_t'(ls_double) + increment_t'(dma_double) + increment_t'(scrub_double);
+        + increment_t'(ls_double) + increment_t'(dma_double) + increment_t'(scrub_double)
+        + increment_t'(qstore_ecc_valid_i && qstore_ecc_i.uncorrectable)
+        + increment_t'(pilot_ecc_valid_i && pilot_ecc_i.uncorrectable);
     increment[CntAxiErrors]     = increment_t'(events_i.axi_errors)
         + increment_t'(load_done_i && (load_status_i == LoadReadError) && !load_ecc);
     increment[CntWatchdog] = increment_t'(events_i.watchdogs);

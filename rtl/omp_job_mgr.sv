@@ -55,6 +55,8 @@ module omp_job_mgr
     output ring_idx_t kill_ring_idx_o,
     input  logic      kill_ack_i,
     output omp_tune_t tune_o,
+    input  logic      ls_wait_i,
+    input  ring_idx_t ls_wait_ring_idx_i,
 
     // result state
     output logic             res_rd_set_o,
@@ -80,6 +82,10 @@ module omp_job_mgr
     input omp_ecc_flag_t    ls_ecc_i,
     input logic             dma_ecc_valid_i,
     input omp_ecc_flag_t    dma_ecc_i,
+    input logic             qstore_ecc_valid_i,
+    input omp_ecc_flag_t    qstore_ecc_i,
+    input logic             pilot_ecc_valid_i,
+    input omp_ecc_flag_t    pilot_ecc_i,
     input logic             scrub_event_valid_i,
     input omp_scrub_event_t scrub_event_i
 );
@@ -181,6 +187,10 @@ module omp_job_mgr
       .ls_ecc_tag_i       (ls_ecc_tag),
       .dma_ecc_valid_i    (dma_ecc_valid_i),
       .dma_ecc_i          (dma_ecc_i),
+      .qstore_ecc_valid_i (qstore_ecc_valid_i),
+      .qstore_ecc_i       (qstore_ecc_i),
+      .pilot_ecc_valid_i  (pilot_ecc_valid_i),
+      .pilot_ecc_i        (pilot_ecc_i),
       .scrub_event_valid_i(scrub_event_valid_i),
       .scrub_event_i      (scrub_event_i),
       .events_i           (events),
@@ -227,6 +237,8 @@ module omp_job_mgr
       .kill_ring_idx_o   (kill_ring_idx_o),
       .kill_ack_i        (kill_ack_i),
       .kill_busy_o       (kill_busy),
+      .ls_wait_i         (ls_wait_i),
+      .ls_wait_ring_idx_i(ls_wait_ring_idx_i),
       .ls_ecc_fatal_i    (ls_ecc_fatal),
       .ls_ecc_ring_idx_i (ls_ecc_i.ring_idx),
       .ls_ecc_tag_o      (ls_ecc_tag),
@@ -320,7 +332,9 @@ module omp_job_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!ls_ecc_valid_i || ls_ecc_i.corrected || ls_ecc_i.uncorrectable)
       && (!dma_ecc_valid_i || dma_ecc_i.corrected || dma_ecc_i.uncorrectable)
-      && (!scrub_event_valid_i || scrub_event_i.corrected || scrub_event_i.uncorrectable));
+      && (!scrub_event_valid_i || scrub_event_i.corrected || scrub_event_i.uncorrectable)
+      && (!qstore_ecc_valid_i || qstore_ecc_i.corrected || qstore_ecc_i.uncorrectable)
+      && (!pilot_ecc_valid_i || pilot_ecc_i.corrected || pilot_ecc_i.uncorrectable));
 
   a_tail_not_past_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_tail != $past(

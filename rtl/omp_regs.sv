@@ -50,6 +50,10 @@ module omp_regs
     input logic             [31:0] ls_ecc_tag_i,
     input logic                    dma_ecc_valid_i,
     input omp_ecc_flag_t           dma_ecc_i,
+    input logic                    qstore_ecc_valid_i,
+    input omp_ecc_flag_t           qstore_ecc_i,
+    input logic                    pilot_ecc_valid_i,
+    input omp_ecc_flag_t           pilot_ecc_i,
     input logic                    scrub_event_valid_i,
     input omp_scrub_event_t        scrub_event_i,
     input omp_jm_events_t          events_i,
@@ -196,6 +200,10 @@ module omp_regs
       .ls_ecc_tag_i       (ls_ecc_tag_i),
       .dma_ecc_valid_i    (dma_ecc_valid_i),
       .dma_ecc_i          (dma_ecc_i),
+      .qstore_ecc_valid_i (qstore_ecc_valid_i),
+      .qstore_ecc_i       (qstore_ecc_i),
+      .pilot_ecc_valid_i  (pilot_ecc_valid_i),
+      .pilot_ecc_i        (pilot_ecc_i),
       .scrub_event_valid_i(scrub_event_valid_i),
       .scrub_event_i      (scrub_event_i),
       .events_i           (events_i),
@@ -257,6 +265,20 @@ module omp_regs
     end
   end
 
+  // STATUS OF A LOAD BEING STARTED
+  // The dictionary store takes a START in the cycle after the write, and LOAD_STATUS follows
+  // one cycle later. A read whose setup phase falls in that cycle gets the status the start
+  // is about to give, with the dictionary store's shape rule.
+  logic             [31:0] start_entries;
+  logic                    start_shape_ok;
+  omp_load_status_e        load_status;
+
+  assign start_entries = 32'(load_desc_q.m) * 32'(load_desc_q.n);
+  assign start_shape_ok = (load_desc_q.m != '0) && (32'(load_desc_q.m) <= Cfg.m_max)
+      && (load_desc_q.n != '0) && (32'(load_desc_q.n) <= Cfg.n_max)
+      && (start_entries <= SlotEntries);
+  assign load_status = !load_start_q ? load_status_i : start_shape_ok ? LoadBusy : LoadBadShape;
+
   // READ MUX
   logic [31:0] rdata;
 
@@ -288,7 +310,7 @@ module omp_regs
       RegLoadShape: rdata = load_shape_q;
       RegLoadDictId: rdata = load_dict_id_q;
       RegLoadCrc: rdata = load_crc_q;
-      RegLoadStatus: rdata = {23'd0, load_desc_q.slot, 4'd0, load_status_i};
+      RegLoadStatus: rdata = {23'd0, load_desc_q.slot, 4'd0, load_status};
       RegSlot0State: rdata = 32'(slot_info_i[0].state);
       RegSlot0Shape: rdata = {16'(slot_info_i[0].n), 16'(slot_info_i[0].m)};
       RegSlot0DictId: rdata = slot_info_i[0].dict_id;

@@ -48,6 +48,8 @@ module omp_ring_fetch
     output ring_idx_t kill_ring_idx_o,
     input  logic      kill_ack_i,
     output logic      kill_busy_o,
+    input  logic      ls_wait_i,
+    input  ring_idx_t ls_wait_ring_idx_i,
 
     // LS unit double-bit errors
     input  logic             ls_ecc_fatal_i,
@@ -171,6 +173,8 @@ module omp_ring_fetch
   omp_err_src_e       err_source     [Places];
   logic               reads_quiet    [Places];
   logic               abort_hit      [Places];
+  logic               array_free     [Places];
+  logic               ls_wait        [Places];
   logic               counting       [Places];
   logic               expire         [Places];
   omp_kill_e          kill_now       [Places];
@@ -223,9 +227,14 @@ module omp_ring_fetch
       abort_hit[p] = abort_valid_i && valid[p] && (ring_idx_q[p] == abort_idx_i)
           && (kill_q[p] == KillNone) && !err_retire[p] && !done_match[p];
 
-      // The watchdog runs from acceptance and pauses while the job's done waits behind an
-      // earlier job's completion.
-      counting[p] = (kill_q[p] == KillNone) && accepted[p] && !done_match[p];
+      // The watchdog runs from the first cycle the array is free for the job, even while its
+      // reads are outstanding. It pauses while the job waits only for an earlier job: for a
+      // result set, for the LS unit, or with its done behind an earlier job's completion.
+      array_free[p] = job_ready_i && candidate_valid && (candidate == 1'(p))
+          && !((stage_q[p] == PlaceReady) && set_busy_q[next_set_q]);
+      ls_wait[p] = ls_wait_i && accepted[p] && (ls_wait_ring_idx_i == ring_idx_q[p]);
+      counting[p] = (kill_q[p] == KillNone) && (accepted[p] || array_free[p]) && !done_match[p]
+          && !ls_wait[p];
       expire[p] = counting[p] && (watchdog_limit_i != '0)
           && (watchdog_q[p] >= watchdog_limit_i) && !abort_hit[p] && !err_retire[p];
 
@@ -646,6 +655,11 @@ module omp_ring_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ls_ecc_fatal_i |-> (accepted[0] && (ring_idx_q[0] == ls_ecc_ring_idx_i))
       || (accepted[1] && (ring_idx_q[1] == ls_ecc_ring_idx_i)));
+
+  a_ls_wait_names_running_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ls_wait_i |-> (accepted[0] && (ring_idx_q[0] == ls_wait_ring_idx_i))
+      || (accepted[1] && (ring_idx_q[1] == ls_wait_ring_idx_i)));
 
   a_set_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -196,6 +196,8 @@ module omp_top
       .kill_ring_idx_o   (kill_ring_idx),
       .kill_ack_i        (kill_ack),
       .tune_o            (tune),
+      .ls_wait_i         (ls_wait),
+      .ls_wait_ring_idx_i(ls_wait_ring_idx),
       .res_rd_set_o      (res_rd_set),
       .res_rd_index_o    (res_rd_index),
       .res_rd_atom_i     (res_rd_atom),
@@ -215,6 +217,10 @@ module omp_top
       .ls_ecc_i          (ls_ecc),
       .dma_ecc_valid_i   (dma_ecc_valid),
       .dma_ecc_i         (dma_ecc),
+      .qstore_ecc_valid_i(qstore_ecc_valid),
+      .qstore_ecc_i      (qstore_ecc),
+      .pilot_ecc_valid_i (pilot_ecc_valid),
+      .pilot_ecc_i       (pilot_ecc),
       .scrub_event_valid_i(scrub_event_valid),
       .scrub_event_i     (scrub_event)
   );

@@ -12,9 +12,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/omp_pkg.sv"
 // The sequencer needs only the winning atom; the winner's magnitude stays on the array's
 // port because the array's own testbench checks it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omp_top.sv" -match "*best_mag*"
-
-// The Q store and pilot buffer flags and the LS wait are driven for the job manager's ECC
-// counters and watchdog, whose inputs for them are not yet wired.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/omp_top.sv" -match "*qstore_ecc*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/omp_top.sv" -match "*pilot_ecc*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/omp_top.sv" -match "*ls_wait*"

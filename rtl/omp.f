@@ -39,6 +39,10 @@ rtl/omp_secded_dec.sv
 rtl/omp_secded_enc.sv
 rtl/omp_seq.sv
 rtl/omp_seq_done.sv
+rtl/omp_seq_fsm.sv
 rtl/omp_seq_ls.sv
+rtl/omp_seq_ops.sv
 rtl/omp_seq_pipe.sv
+rtl/omp_seq_shape.sv
+rtl/omp_seq_support.sv
 rtl/omp_top.sv

@@ -79,9 +79,9 @@ module omp_orth
   end
 
   // PILOT BUFFER
-  logic                       pilot_valid;
-  logic    [   PilotRowW-1:0] pilot_row;
-  logic                       pilot_first;
+  logic                             pilot_valid;
+  logic          [   PilotRowW-1:0] pilot_row;
+  logic                             pilot_first;
   cplx16_t       [PilotsPerRow-1:0] pilot_data;
   logic                             pilot_ecc_valid;
   omp_ecc_flag_t                    pilot_ecc;
@@ -89,13 +89,13 @@ module omp_orth
   omp_pilot_buf #(
       .Cfg(Cfg)
   ) u_pilot_buf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .beat_valid_i(pilot_beat_valid_i),
-      .beat_data_i (pilot_beat_data_i),
-      .beat_last_i (pilot_beat_last_i),
-      .rd_i        (cmd_i.pilot_rd),
-      .rd_row_i    (cmd_i.pilot_row),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .beat_valid_i (pilot_beat_valid_i),
+      .beat_data_i  (pilot_beat_data_i),
+      .beat_last_i  (pilot_beat_last_i),
+      .rd_i         (cmd_i.pilot_rd),
+      .rd_row_i     (cmd_i.pilot_row),
       .rd_first_i   (cmd_i.pilot_first),
       .rd_ring_idx_i(cmd_i.ring_idx),
       .valid_o      (pilot_valid),
@@ -107,10 +107,10 @@ module omp_orth
   );
 
   // Q STORE
-  logic                q_wr;
-  logic    [   KW-1:0] q_wr_col;
-  logic    [FoldW-1:0] q_wr_fold;
-  cplx16_t [Lanes-1:0] q_wr_data;
+  logic                      q_wr;
+  logic          [   KW-1:0] q_wr_col;
+  logic          [FoldW-1:0] q_wr_fold;
+  cplx16_t       [Lanes-1:0] q_wr_data;
   cplx16_t       [Lanes-1:0] q_rd_data;
   logic                      q_ecc_valid;
   omp_ecc_flag_t             q_ecc;
@@ -118,10 +118,10 @@ module omp_orth
   omp_qstore #(
       .Cfg(Cfg)
   ) u_qstore (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_i     (cmd_i.q_rd),
-      .rd_col_i (cmd_i.q_col),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_i         (cmd_i.q_rd),
+      .rd_col_i     (cmd_i.q_col),
       .rd_fold_i    (cmd_i.q_fold),
       .rd_ring_idx_i(cmd_i.ring_idx),
       .wr_i         (q_wr),
@@ -217,10 +217,10 @@ module omp_orth
     end else begin
       fatal_q           <= (q_ecc_valid && q_ecc.uncorrectable) ||
                            (pilot_ecc_valid && pilot_ecc.uncorrectable);
-      q_ecc_valid_q     <= q_ecc_valid;
-      q_ecc_q           <= q_ecc;
+      q_ecc_valid_q <= q_ecc_valid;
+      q_ecc_q <= q_ecc;
       pilot_ecc_valid_q <= pilot_ecc_valid;
-      pilot_ecc_q       <= pilot_ecc;
+      pilot_ecc_q <= pilot_ecc;
     end
   end
 

@@ -197,11 +197,24 @@ module omp_orth_stop
   a_exponent_floor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(signed'(er_o)) >= ErMin);
 
-  a_reported_energy_never_rises :
+  // The energy kept by the job is compared with the one it held before, at every verdict
+  // after E0, whatever the rise test decided.
+  logic verdict_e0_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_e0_q <= 1'b0;
+    end else if (cvt_valid) begin
+      verdict_e0_q <= e0_pipe_q[CvtLatency-1];
+    end
+  end
+
+  a_kept_energy_never_rises :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      keep && !e0_pipe_q[CvtLatency-1] |-> f32_le(
-      energy, prev_q
-  ));
+      verdict_valid_o && !verdict_e0_q |-> f32_le(
+      energy_o, $past(energy_o)
+  ))
+  else $error("kept residual energy rose");
 
   logic limit_busy_q;
 

@@ -4,22 +4,22 @@ module omp_pilot_buf
 #(
     parameter omp_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // DMA pilot beats
-    input  logic                       beat_valid_i,
-    input  logic    [           127:0] beat_data_i,
-    input  logic                       beat_last_i,
+    input  logic                             beat_valid_i,
+    input  logic          [           127:0] beat_data_i,
+    input  logic                             beat_last_i,
     // row read for the move into the residual
-    input  logic                       rd_i,
-    input  logic    [   PilotRowW-1:0] rd_row_i,
+    input  logic                             rd_i,
+    input  logic          [   PilotRowW-1:0] rd_row_i,
     input  logic                             rd_first_i,
     input  ring_idx_t                        rd_ring_idx_i,
     output logic                             valid_o,
     output logic          [   PilotRowW-1:0] row_o,
     output logic                             first_o,
     output cplx16_t       [PilotsPerRow-1:0] data_o,
-    output logic                             ecc_valid_o,   // with data_o, one a row read
+    output logic                             ecc_valid_o,    // with data_o, one a row read
     output omp_ecc_flag_t                    ecc_o
 );
 
@@ -74,10 +74,10 @@ module omp_pilot_buf
   );
 
   // READ TRACKING
-  logic                 rd_1q;
-  logic [PilotRowW-1:0] row_1q;
-  logic                 first_1q;
-  ring_idx_t            ring_idx_1q;
+  logic                      rd_1q;
+  logic      [PilotRowW-1:0] row_1q;
+  logic                      first_1q;
+  ring_idx_t                 ring_idx_1q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -570,6 +570,30 @@ package omp_pkg;
     omp_lane_op_t         op;
   } omp_seq_slot_t;
 
+  // SEQUENCER STATE
+  localparam int unsigned SeqTimeW = 7;  // offsets inside a step or program
+  localparam int unsigned SeqFoldCountW = 4;  // fold count, 1 .. 8
+
+  typedef logic [SeqTimeW-1:0] omp_seq_time_t;
+
+  typedef enum logic [3:0] {
+    SeqIdle,
+    SeqPilotWait,
+    SeqPilot,
+    SeqE0,
+    SeqSearch,
+    SeqSearchWait,
+    SeqColumn,
+    SeqMgs,
+    SeqReorthDot,
+    SeqReorthMac,
+    SeqNorm,
+    SeqPivotWait,
+    SeqUpdate,
+    SeqFinish,
+    SeqDrain
+  } omp_seq_state_e;
+
   // finished job waiting for its back substitution and for done_ready
   typedef struct packed {
     logic      valid;

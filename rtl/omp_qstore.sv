@@ -4,8 +4,8 @@ module omp_qstore
 #(
     parameter omp_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     input  logic                          rd_i,
     input  logic          [       KW-1:0] rd_col_i,
     input  logic          [    FoldW-1:0] rd_fold_i,
@@ -14,8 +14,8 @@ module omp_qstore
     input  logic          [       KW-1:0] wr_col_i,
     input  logic          [    FoldW-1:0] wr_fold_i,
     input  cplx16_t       [Cfg.lanes-1:0] wr_data_i,
-    output cplx16_t       [Cfg.lanes-1:0] rd_data_o,    // two cycles after rd_i
-    output logic                          ecc_valid_o,  // with rd_data_o
+    output cplx16_t       [Cfg.lanes-1:0] rd_data_o,      // two cycles after rd_i
+    output logic                          ecc_valid_o,    // with rd_data_o
     output omp_ecc_flag_t                 ecc_o
 );
 

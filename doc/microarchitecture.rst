@@ -1,6 +1,5 @@
 Microarchitecture
-=================
-
+==========
 The engine is seven units around one complex MAC array. The job manager
 fetches work and writes results, the DMA owns the AXI4 port, the
 dictionary store holds two dictionary slots in 128 SECDED banks, and the
@@ -84,12 +83,42 @@ Job handshake
   manager logs it as the job's deciding fault. For a killed job it keeps
   only an ECC_UNCORRECTABLE done, because the sequencer reported that
   before it saw the kill.
+- ``ls_wait`` is high, with the array job's ring index on
+  ``ls_wait_ring_idx``, while that job can go no further only because the
+  LS unit still runs or holds an older job's back substitution. The job
+  manager pauses the job's watchdog while it is high.
 - ``kill_valid`` is a one-cycle pulse with a ring index and stops that job
   only. One kill is outstanding at a time. It ends with ``kill_ack`` once
   the named job's datapath work has stopped, or with that job's done,
   whichever comes first. A kill that names a job in back substitution
   stops the LS unit's solve, which still pulses ``bs_done_valid`` for the
   job once its pipelines are empty.
+
+Sequencer
+---------
+
+The sequencer is split into modules that each own one part of the
+iteration:
+
+====================  ==============================================module                contents
+====================  ==============================================``omp_seq``           unit boundary, ECC of the array job, stop verdict,
+                      LS wait
+``omp_seq_fsm``       iteration state machine and its counters
+``omp_seq_shape``     fold and group counts and step timings, fixed when
+                      the job is accepted
+``omp_seq_ops``       micro-op program, the slot each state injects
+``omp_seq_pipe``      slot pipe, dictionary reads, orthogonalizer commands
+                      and the lane op register
+``omp_seq_support``   search reports, running best atom, atom mask and
+                      the selection invariants
+``omp_seq_ls``        LS ops built from tree sums, back substitution op
+``omp_seq_done``      finished jobs, done order, kills and acknowledges
+====================  ==============================================
+The mask holds every atom that reached a pivot test in the job, accepted
+or rejected, so a selected atom is never one already in the support or
+one already rejected. The orthogonalizer keeps the energy of the last
+atom kept, and that energy never rises within a job. Both rules are
+checked by assertions.
 
 Dictionary reads
 ----------------
@@ -118,10 +147,8 @@ from flops, already aligned with the op. Lanes that take no part in an
 operation are given zero operands. For every lane the product is
 ``p = (conj_a ? conj(a) : a) * b``, exact, 37 bits a component.
 
-==================  =========================================================
-kind                effect
-==================  =========================================================
-``LaneMul``         ``prod_o`` carries p in cycle t + ``LaneMulLatency``.
+==================  ==================================================kind                effect
+==================  ==================================================``LaneMul``         ``prod_o`` carries p in cycle t + ``LaneMulLatency``.
 ``LaneMac``         acc = (first ? 0 : acc) + p. ``acc_o`` shows the new
                     value from cycle t + ``LaneAccLatency``. p also appears
                     on ``prod_o``.
@@ -136,8 +163,7 @@ kind                effect
 ``LaneDotSearch``   A DOT whose fold sum on ``last`` is rounded and squared
                     as above, as one candidate with index ``atom`` unless
                     ``atom_masked``.
-==================  =========================================================
-
+==================  ==================================================
 Within one search the candidates arrive in increasing atom order. The
 winner of a SQUARE is the largest magnitude with the lowest index on a
 tie. A candidate replaces the running best only when it is strictly
@@ -152,10 +178,8 @@ LS unit operations
 while the unit cannot take the op, for instance while a back substitution
 still reads the R and z store.
 
-==============  =============================================================
-kind            effect
-==============  =============================================================
-``LsPivot``     s = binary32(value.re * 2^exponent). The pivot result for
+==============  ======================================================kind            effect
+==============  ======================================================``LsPivot``     s = binary32(value.re * 2^exponent). The pivot result for
                 column ``col`` leaves on ``pivot_valid_o``: accept when
                 s is not below the pivot threshold, and then the reciprocal
                 square root, its lane mantissa and shift. On accept the
@@ -166,8 +190,7 @@ kind            effect
 ``LsBacksub``   Solves R x = z for ``support`` columns into result set
                 ``rset`` together with the support list and ``energy``,
                 then pulses ``bs_done_valid_o``.
-==============  =============================================================
-
+==============  ======================================================
 The job manager reads a result set through ``rd_set`` and ``rd_index``.
 Atom and coefficient (real part in bits 31:0) follow one cycle later, and
 ``rd_energy`` shows the set's final energy.
@@ -221,6 +244,12 @@ manager, which counts them, logs double-bit errors and decides job status:
   ECC_UNCORRECTABLE unless an earlier fault decided its status.
 - The DMA flags its load buffer. A double-bit error in a load beat ends
   the load with READ_ERROR.
-- Q-store and pilot-buffer double-bit errors go to the sequencer through
-  the orthogonalizer's status and end the job with ECC_UNCORRECTABLE at
-  the end of its current phase.
+- The Q store and the pilot buffer flag every row read with a finding.
+  The sequencer passes these flags on (``qstore_ecc_valid_o``,
+  ``pilot_ecc_valid_o``) with the ring index of the job that read the row.
+- A double-bit error read by the array's job ends it ECC_UNCORRECTABLE at
+  the end of its current phase, also when a stop test fires in the same
+  iteration. A dictionary error read by a speculative search counts only
+  if the job goes on. The completion's ``err_src`` names the first error
+  that counted (DICT_ECC, QSTORE_ECC or PILOT_ECC). A job killed after such
+  an error also reports ECC_UNCORRECTABLE.

@@ -17,7 +17,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 
 UNITS = {
-    "job_mgr": ["omp_job_mgr.sv", "omp_regs.sv", "omp_ring_fetch.sv", "omp_completer.sv"],
+    "job_mgr": ["omp_job_mgr.sv", "omp_regs.sv", "omp_errlog.sv", "omp_ring_fetch.sv",
+                "omp_job_fetch.sv", "omp_job_handoff.sv", "omp_completer.sv"],
     "dma": ["omp_dma.sv", "omp_dma_rd.sv", "omp_dma_wr.sv", "omp_dma_split.sv"],
     "dict_store": ["omp_dict_store.sv", "omp_dict_addr.sv", "omp_dict_loader.sv",
                    "omp_dict_rotator.sv", "omp_dict_scrub.sv", "omp_secded_dec.sv",
@@ -27,7 +28,8 @@ UNITS = {
              "omp_pilot_buf.sv"],
     "ls": ["omp_ls.sv", "omp_ls_backsub.sv", "omp_fp32_fma.sv", "omp_fp32_from_int.sv",
            "omp_fp32_rsqrt.sv"],
-    "seq": ["omp_seq.sv", "omp_seq_ls.sv"],
+    "seq": ["omp_seq.sv", "omp_seq_fsm.sv", "omp_seq_ops.sv", "omp_seq_shape.sv",
+            "omp_seq_support.sv", "omp_seq_pipe.sv", "omp_seq_done.sv", "omp_seq_ls.sv"],
 }
 
 # share of the 30 rows per unit
@@ -127,13 +129,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="egersund-omp-mutants-1")
     parser.add_argument("--units", nargs="*", default=list(QUOTA))
+    parser.add_argument("--count", type=int, help="rows per unit instead of the unit's share")
+    parser.add_argument("--kind", choices=["control", "data"], help="draw only this kind")
     args = parser.parse_args()
 
     existing = []
     if os.path.exists(TABLE):
         existing = [l for l in open(TABLE).read().split("\n")
                     if l.strip() and not l.startswith(("#", "id\t"))]
-    next_id = len(existing) + 1
+    next_id = max([int(l.split("\t")[0].lstrip("M")) for l in existing] + [0]) + 1
     rows = []
     for unit in args.units:
         pool = []
@@ -143,9 +147,12 @@ def main():
                 pool += [(name,) + c for c in candidate_lines(path)]
         control = [c for c in pool if c[5]]
         data = [c for c in pool if not c[5]]
-        want_control = QUOTA[unit] // 2 + (QUOTA[unit] % 2 if unit == "job_mgr" else 0)
+        quota = args.count or QUOTA[unit]
+        want_control = quota // 2 + (quota % 2 if unit == "job_mgr" else 0)
+        if args.kind:
+            want_control = quota if args.kind == "control" else 0
         picks = shuf(control, want_control, args.seed + unit + "control")
-        picks += shuf(data, QUOTA[unit] - len(picks), args.seed + unit + "data")
+        picks += shuf(data, quota - len(picks), args.seed + unit + "data")
         for name, number, old, new, op, is_control in picks:
             rows.append("\t".join([f"M{next_id:02d}", unit, f"rtl/{name}", str(number),
                                    "control" if is_control else "data", op, old.strip(),

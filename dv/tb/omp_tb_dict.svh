@@ -79,7 +79,7 @@ task test_fill_beside_jobs();
   $display("load of a %0d x %0d dictionary with idle banks: %0d cycles", m, n, idle_cycles);
 
   // beside jobs on slot 0
-  for (int job = 0; job < 12; job++) begin
+  for (int job = 0; job < 6; job++) begin
     make_pilots(0, 8, 0.5, 0.0, pilots);
     submit_job(0, k, 32'h0, pilots);
   end

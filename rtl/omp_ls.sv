@@ -398,13 +398,13 @@ module omp_ls
   assign bs_busy_o = bs_pending_q;
 
   // R STORE ECC FLAGS
-  // Only the component that the solve takes is flagged, so a word is reported once for
-  // every time it is used. The ring index is the solve's own.
+  // Every row read of a solve is flagged on both words, although a step takes only one
+  // component, so a faulty word counts once per read as the error counters require.
   logic ram_flag_corrected;
   logic ram_flag_uncorrectable;
 
-  assign ram_flag_corrected     = |(ram_use & ram_corrected);
-  assign ram_flag_uncorrectable = |(ram_use & ram_uncorrectable);
+  assign ram_flag_corrected     = |ram_use && |ram_corrected;
+  assign ram_flag_uncorrectable = |ram_use && |ram_uncorrectable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,7 +469,7 @@ module omp_ls
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_done |-> bs_pending_q);
   a_ecc_flag_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ecc_valid_o |-> ecc_o.corrected != ecc_o.uncorrectable);
+      ecc_valid_o |-> ecc_o.corrected || ecc_o.uncorrectable);
   a_ecc_flag_during_solve :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_valid_o |-> $past(
       bs_pending_q

@@ -214,12 +214,12 @@ module tb_omp_ls #(
     solves_injected++;
   endtask
 
-  // A solve reads each off-diagonal component once, so an injected word gives exactly one
-  // flag, unless a kill stopped the solve before it got there.
+  // A solve reads each off-diagonal row twice, once for each FMA step, so an injected word
+  // gives exactly two flags, unless a kill stopped the solve before it got there.
   task automatic check_after_solve(inject_e mode, ring_idx_t ring);
     int expected;
     repeat (3) @(negedge clk);
-    expected = inject_armed ? 1 : 0;
+    expected = inject_armed ? 2 : 0;
     if (solve_killed) begin
       check("ecc flags of a killed solve", 64'(ecc_seen.size() <= expected), 64'(1));
     end else begin

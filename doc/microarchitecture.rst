@@ -217,8 +217,11 @@ manager, which counts them, logs double-bit errors and decides job status:
   (``ecc_valid_o``), and its scrubber reports each write-back and each
   double-bit word with slot, bank and address (``scrub_event_valid_o``).
 - The LS unit flags R-store reads of a back substitution with the solving
-  job's ring index. A double-bit error there makes that job's completion
-  ECC_UNCORRECTABLE unless an earlier fault decided its status.
+  job's ring index. The solve reads each off-diagonal entry twice, once
+  for each of its two FMA steps, and every read that finds an error in
+  either word raises one flag, so a faulty word is reported twice. A
+  double-bit error there makes that job's completion ECC_UNCORRECTABLE
+  unless an earlier fault decided its status.
 - The DMA flags its load buffer. A double-bit error in a load beat ends
   the load with READ_ERROR.
 - Q-store and pilot-buffer double-bit errors go to the sequencer through

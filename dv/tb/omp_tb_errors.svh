@@ -137,7 +137,7 @@ task expect_job_log(int unsigned source, int unsigned code, int unsigned pos, lo
 endtask
 
 task expect_dictionary_log(int unsigned source, int unsigned code, logic [31:0] dict_id,
-                           string what);
+                           int unsigned slot, string what);
   bit found;
   logic [95:0] entry;
   if (dictionary_log.size() > 0) begin
@@ -154,7 +154,7 @@ task expect_dictionary_log(int unsigned source, int unsigned code, logic [31:0] 
   check_eq(entry[7:0], code, {what, ": error-log code"});
   check_eq(entry[15:8], 0, {what, ": error-log ring index"});
   check_eq(entry[63:32], dict_id, {what, ": error-log dictionary ID"});
-  check_eq(entry[95:64], 0, {what, ": error-log detail"});
+  check_eq(entry[95:64], slot, {what, ": error-log detail, the slot"});
 endtask
 
 task expect_job_log_empty(string what);
@@ -470,7 +470,7 @@ task load_error_case(logic [1:0] resp);
   submit_healthy(0, 2);
   doorbell();
   collect_errors();
-  expect_dictionary_log(ErrSrcLoadRead, LoadReadError, dict_id, what);
+  expect_dictionary_log(ErrSrcLoadRead, LoadReadError, dict_id, 1, what);
   check_error_irq(1'b1, what);
   check_counters(submitted - jobs_before, 1, 1, 0, 0, 0, 1, 0, what);
   expect_job_log_empty(what);

@@ -116,6 +116,7 @@ module omp_tb_top
     int unsigned seed;
     if (!$value$plusargs("TEST=%s", test)) test = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("FAIL_LIMIT=%d", fail_print_limit));
     void'($urandom(seed));
     $display("test %s, seed %0d, build %0d: LANES %0d K_MAX %0d M_MAX %0d N_MAX %0d", test, seed,
              BUILD, Cfg.lanes, Cfg.k_max, Cfg.m_max, Cfg.n_max);

@@ -261,7 +261,7 @@ task rstore_fault_job(int unsigned k, int unsigned bits, string what);
   ecc_counters(corrected, fatal);
   run_submitted();
 
-  what = $sformatf("%s (%s part)", what, part ? "imaginary" : "real");
+  what = {what, part ? " (imaginary part)" : " (real part)"};
   check_fault_read(RamRStore, what);
   if (bits == 1) begin
     check_ecc_counts(corrected, fatal, faults[RamRStore].reads, 0, what);

@@ -265,7 +265,8 @@ always @(negedge clk) begin
     if (ram_rd[RamPilot]) begin
       if (captures.size() == 0 || captures[$].writes != 0 ||
           captures[$].pilots.exists(PilotRowWords * ram_rd_addr[RamPilot])) begin
-        q_capture fresh = new;
+        q_capture fresh;
+        fresh = new;
         captures.push_back(fresh);
         if (captures.size() > CaptureLimit) void'(captures.pop_front());
       end

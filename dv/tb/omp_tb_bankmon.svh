@@ -65,19 +65,29 @@ typedef struct {
   longint unsigned cycle;
   logic [3:0]      id;
   longint unsigned addr;
+  int unsigned     loads_in_flight;  // load bursts issued and not yet returned
 } ar_event_t;
 
 ar_event_t       ar_events[$];
 bit              ar_logging = 1'b0;
 longint unsigned last_job_response = 0;  // last R beat of a job read or B response
 longint unsigned load_reads_seen = 0;
+int unsigned     loads_in_flight = 0;
 
 always @(posedge clk) begin
-  if (rst_n) begin
+  if (!rst_n) begin
+    loads_in_flight = 0;
+  end else begin
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
-      if (ar_logging) ar_events.push_back('{cycle, axi_req.ar.id, longint'(axi_req.ar.addr)});
-      if (axi_req.ar.id == AxiIdLoad) load_reads_seen++;
+      if (ar_logging)
+        ar_events.push_back('{cycle, axi_req.ar.id, longint'(axi_req.ar.addr), loads_in_flight});
+      if (axi_req.ar.id == AxiIdLoad) begin
+        load_reads_seen++;
+        loads_in_flight++;
+      end
     end
+    if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id == AxiIdLoad && axi_rsp.r.last)
+      loads_in_flight--;
     if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id != AxiIdLoad) last_job_response = cycle;
     if (axi_rsp.b_valid && axi_req.b_ready) last_job_response = cycle;
   end

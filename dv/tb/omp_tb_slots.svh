@@ -653,6 +653,10 @@ task test_abort_during_load();
   end while (((head - first) & 32'h1FF) < 2);
   wait_cycles(1000);
 
+  // abort while a load burst is in flight, so its beats queue ahead of the next job reads
+  wait_start = cycle;
+  while (loads_in_flight == 0 && cycle - wait_start < 200_000) wait_cycles(1);
+  check(loads_in_flight > 0, "no load burst in flight while the job ran");
   ar_events.delete();
   ar_logging = 1'b1;
   u_apb.write(RegAbort, victim % 256);
@@ -680,10 +684,14 @@ task test_abort_during_load();
   check(pilot_ar - abort_cycle <= 2000, $sformatf(
         "next pilot read %0d cycles after the abort, bound 2,000", pilot_ar - abort_cycle));
   competing = 0;
-  foreach (ar_events[i]) if (ar_events[i].id == AxiIdLoad && ar_events[i].cycle <= pilot_ar) competing++;
-  $display("abort during load: %0d load reads issued between the abort and the next pilot read",
+  foreach (ar_events[i]) begin
+    if (ar_events[i].cycle == desc_ar) competing = ar_events[i].loads_in_flight;
+  end
+  foreach (ar_events[i])
+  if (ar_events[i].id == AxiIdLoad && ar_events[i].cycle <= pilot_ar) competing++;
+  $display("abort during load: %0d load bursts in flight or issued before the next pilot read",
            competing);
-  check(competing > 0, "no load read issued between the abort and the next job's reads");
+  check(competing > 0, "no load burst competed with the next job reads");
   read_log();
   expect_log(1'b0, ErrSrcAbort, StatusAborted, victim % 256, victim_tag, 0, "aborted job");
   abort_allowed.delete();

@@ -48,6 +48,7 @@ TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci tb-bins test-runs test-summary unit-tests clean
+.PHONY: load-beside-jobs
 .PHONY: $(TEST_RUNS)
 
 all: lint test elab
@@ -146,6 +147,14 @@ elab:
 	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys.log -p '$(ELAB_SCRIPT)' \
 	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys.log | tail -n 40; exit 1; }
 	@echo "elab: check passed, latches: $$(cat $(ELAB_DIR)/latches.txt)"
+
+# LOAD BESIDE JOBS (outside the per-landing CI for its run time)
+load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
+	@dir=$(TB_DIR)/build$(DEFAULT_BUILD); \
+	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=load_beside_jobs +SEED=$(SEED) \
+	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$dir/load_beside_jobs.log 2>&1; \
+	  rc=$$?; grep -E '^load beside jobs|^[0-9]+ passed, [0-9]+ failed$$' $$dir/load_beside_jobs.log; \
+	  exit $$rc
 
 # NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside the per-landing CI)
 study:

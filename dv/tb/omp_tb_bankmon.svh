@@ -13,6 +13,11 @@ longint unsigned bank_writes     [Cfg.lanes];
 longint unsigned bank_last_write [Cfg.lanes];
 int unsigned     unwritten_reads = 0;
 
+// The design runs from random state until the testbench first asserts reset.
+bit              monitor_armed = 1'b0;
+
+always @(negedge rst_n) monitor_armed = 1'b1;
+
 // backdoor requests, served at the falling edge
 bank_flip_t      bank_flips      [Cfg.lanes][$];
 bit              bank_copy_pending[Cfg.lanes];
@@ -24,7 +29,7 @@ for (genvar b = 0; b < Cfg.lanes; b++) begin : g_bank_mon
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int a = 0; a < BankDepth; a++) bank_written[b][a] = 1'b0;
-    end else if (u_dut.u_dict_store.g_bank[b].u_ram.en_i) begin
+    end else if (monitor_armed && u_dut.u_dict_store.g_bank[b].u_ram.en_i) begin
       int unsigned addr;
       addr = int'(u_dut.u_dict_store.g_bank[b].u_ram.addr_i);
       if (addr >= BankDepth) begin
@@ -77,7 +82,7 @@ int unsigned     loads_in_flight = 0;
 always @(posedge clk) begin
   if (!rst_n) begin
     loads_in_flight = 0;
-  end else begin
+  end else if (monitor_armed) begin
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
       if (ar_logging)
         ar_events.push_back('{cycle, axi_req.ar.id, longint'(axi_req.ar.addr), loads_in_flight});

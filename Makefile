@@ -5,7 +5,7 @@ DEFAULT_BUILD := 0
 FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks registers load_crc axi_errors \
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
 FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
-FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b
+FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b support corner_stops k_limits
 FULL_TESTS += fill_beside_jobs load_refused scrub_extent
 FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
 FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
@@ -153,6 +153,21 @@ study:
 
 synth:
 	$(MAKE) -C syn synth
+
+# The full support set (2,000 jobs) and the crossing sweep on the default build.
+TARGET_BIN := $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
+TARGET_ARGS_support := +SUPPORT_JOBS=2000
+TARGET_ARGS_crossing :=
+
+.PHONY: support crossing
+support crossing: %: $(TARGET_BIN)
+	@log=$(TB_DIR)/build$(DEFAULT_BUILD)/$*-target.log; start=$$(date +%s); \
+	  $(TARGET_BIN) +TEST=$* +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	    +TIMEOUT=2000000000 $(TARGET_ARGS_$*) > $$log 2>&1; rc=$$?; \
+	  grep -E '^(support|crossing|LS crossing|  +[0-9.]+ |   SNR|FAIL)' $$log; \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log || echo "no summary line in $$log"; \
+	  echo "$* on build $(DEFAULT_BUILD): exit $$rc after $$(( $$(date +%s) - start )) s, log $$log"; \
+	  exit $$rc
 
 mutants:
 	python3 dv/mutants/run.py

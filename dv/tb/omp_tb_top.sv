@@ -167,6 +167,10 @@ module omp_tb_top
         env.test_reset();
       end
       "doorbell": env.test_doorbell();
+      "support": env.test_support();
+      "crossing": env.test_crossing();
+      "corner_stops": env.test_corner_stops();
+      "k_limits": env.test_k_limits();
       "doorbell_b2b": begin
         u_apb.set_gaps(0, 0);
         env.test_doorbell();

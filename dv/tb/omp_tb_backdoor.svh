@@ -252,7 +252,7 @@ logic pilot_data_due = 1'b0;
 int unsigned pilot_data_row;
 
 always @(negedge clk) begin
-  if (!rst_n) begin
+  if (!tb_rst_n) begin
     captures.delete();
     pilot_data_due = 1'b0;
   end else begin

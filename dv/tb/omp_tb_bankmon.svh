@@ -21,8 +21,8 @@ int unsigned     bank_copy_count;
 logic     [38:0] bank_copy       [Cfg.lanes][];
 
 for (genvar b = 0; b < Cfg.lanes; b++) begin : g_bank_mon
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
       for (int a = 0; a < BankDepth; a++) bank_written[b][a] = 1'b0;
     end else if (u_dut.u_dict_store.g_bank[b].u_ram.en_i) begin
       int unsigned addr;
@@ -73,7 +73,7 @@ longint unsigned last_job_response = 0;  // last R beat of a job read or B respo
 longint unsigned load_reads_seen = 0;
 
 always @(posedge clk) begin
-  if (rst_n) begin
+  if (tb_rst_n) begin
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
       if (ar_logging) ar_events.push_back('{cycle, axi_req.ar.id, longint'(axi_req.ar.addr)});
       if (axi_req.ar.id == AxiIdLoad) load_reads_seen++;

@@ -14,15 +14,17 @@ module omp_tb_top
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  logic bus_rst_n;
+  logic tb_rst_n;
   longint unsigned cycle = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
   // Reset starts high and is first asserted by reset_dut with the clock running. A reset
   // that is already low at time zero gives the synchronized reset no falling edge, so
-  // flops behind it would keep their random start values.
-  assign bus_rst_n = rst_n && reset_armed;
+  // flops behind it would keep their random start values. The bus models and monitors
+  // use tb_rst_n, which is low from time zero until that first assertion and follows
+  // rst_n after it, so they never judge the power-up state.
+  assign tb_rst_n = rst_n && reset_armed;
 
   // Assertions stay off until that first assertion, since the design's own checks would
   // judge its random power-up state.
@@ -56,14 +58,14 @@ module omp_tb_top
   // BUS MODELS
   omp_apb_bfm u_apb (
       .clk_i (clk),
-      .rst_ni(bus_rst_n),
+      .rst_ni(tb_rst_n),
       .req_o (apb_req),
       .rsp_i (apb_rsp)
   );
 
   omp_axi_mem u_mem (
       .clk_i (clk),
-      .rst_ni(bus_rst_n),
+      .rst_ni(tb_rst_n),
       .req_i (axi_req),
       .rsp_o (axi_rsp)
   );
@@ -81,7 +83,7 @@ module omp_tb_top
 
 `ifndef SYNTHESIS
   a_irq_known :
-  assert property (@(posedge clk) disable iff (!bus_rst_n) !$isunknown(irq))
+  assert property (@(posedge clk) disable iff (!tb_rst_n) !$isunknown(irq))
   else fail("irq_o is X out of reset");
 
   a_irq_low_in_reset :

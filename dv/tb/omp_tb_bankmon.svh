@@ -26,8 +26,8 @@ int unsigned     bank_copy_count;
 logic     [38:0] bank_copy       [Cfg.lanes][];
 
 for (genvar b = 0; b < Cfg.lanes; b++) begin : g_bank_mon
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
       for (int a = 0; a < BankDepth; a++) bank_written[b][a] = 1'b0;
     end else if (monitor_armed && u_dut.u_dict_store.g_bank[b].u_ram.en_i) begin
       int unsigned addr;
@@ -80,7 +80,7 @@ longint unsigned load_reads_seen = 0;
 int unsigned     loads_in_flight = 0;
 
 always @(posedge clk) begin
-  if (!rst_n) begin
+  if (!tb_rst_n) begin
     loads_in_flight = 0;
   end else if (monitor_armed) begin
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin

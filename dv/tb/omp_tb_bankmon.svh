@@ -13,6 +13,11 @@ longint unsigned bank_writes     [Cfg.lanes];
 longint unsigned bank_last_write [Cfg.lanes];
 int unsigned     unwritten_reads = 0;
 
+// The design runs from random state until the testbench first asserts reset.
+bit              monitor_armed = 1'b0;
+
+always @(negedge rst_n) monitor_armed = 1'b1;
+
 // backdoor requests, served at the falling edge
 bank_flip_t      bank_flips      [Cfg.lanes][$];
 bit              bank_copy_pending[Cfg.lanes];
@@ -21,10 +26,10 @@ int unsigned     bank_copy_count;
 logic     [38:0] bank_copy       [Cfg.lanes][];
 
 for (genvar b = 0; b < Cfg.lanes; b++) begin : g_bank_mon
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tb_rst_n) begin
+    if (!tb_rst_n) begin
       for (int a = 0; a < BankDepth; a++) bank_written[b][a] = 1'b0;
-    end else if (u_dut.u_dict_store.g_bank[b].u_ram.en_i) begin
+    end else if (monitor_armed && u_dut.u_dict_store.g_bank[b].u_ram.en_i) begin
       int unsigned addr;
       addr = int'(u_dut.u_dict_store.g_bank[b].u_ram.addr_i);
       if (addr >= BankDepth) begin
@@ -65,19 +70,29 @@ typedef struct {
   longint unsigned cycle;
   logic [3:0]      id;
   longint unsigned addr;
+  int unsigned     loads_in_flight;  // load bursts issued and not yet returned
 } ar_event_t;
 
 ar_event_t       ar_events[$];
 bit              ar_logging = 1'b0;
 longint unsigned last_job_response = 0;  // last R beat of a job read or B response
 longint unsigned load_reads_seen = 0;
+int unsigned     loads_in_flight = 0;
 
 always @(posedge clk) begin
-  if (rst_n) begin
+  if (!tb_rst_n) begin
+    loads_in_flight = 0;
+  end else if (monitor_armed) begin
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
-      if (ar_logging) ar_events.push_back('{cycle, axi_req.ar.id, longint'(axi_req.ar.addr)});
-      if (axi_req.ar.id == AxiIdLoad) load_reads_seen++;
+      if (ar_logging)
+        ar_events.push_back('{cycle, axi_req.ar.id, longint'(axi_req.ar.addr), loads_in_flight});
+      if (axi_req.ar.id == AxiIdLoad) begin
+        load_reads_seen++;
+        loads_in_flight++;
+      end
     end
+    if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id == AxiIdLoad && axi_rsp.r.last)
+      loads_in_flight--;
     if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id != AxiIdLoad) last_job_response = cycle;
     if (axi_rsp.b_valid && axi_req.b_ready) last_job_response = cycle;
   end

@@ -14,15 +14,17 @@ module omp_tb_top
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  logic bus_rst_n;
+  logic tb_rst_n;
   longint unsigned cycle = 0;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
   // Reset starts high and is first asserted by reset_dut with the clock running. A reset
   // that is already low at time zero gives the synchronized reset no falling edge, so
-  // flops behind it would keep their random start values.
-  assign bus_rst_n = rst_n && reset_armed;
+  // flops behind it would keep their random start values. The bus models and monitors
+  // use tb_rst_n, which is low from time zero until that first assertion and follows
+  // rst_n after it, so they never judge the power-up state.
+  assign tb_rst_n = rst_n && reset_armed;
 
   // Assertions stay off until that first assertion, since the design's own checks would
   // judge its random power-up state.
@@ -56,14 +58,14 @@ module omp_tb_top
   // BUS MODELS
   omp_apb_bfm u_apb (
       .clk_i (clk),
-      .rst_ni(bus_rst_n),
+      .rst_ni(tb_rst_n),
       .req_o (apb_req),
       .rsp_i (apb_rsp)
   );
 
   omp_axi_mem u_mem (
       .clk_i (clk),
-      .rst_ni(bus_rst_n),
+      .rst_ni(tb_rst_n),
       .req_i (axi_req),
       .rsp_o (axi_rsp)
   );
@@ -81,7 +83,7 @@ module omp_tb_top
 
 `ifndef SYNTHESIS
   a_irq_known :
-  assert property (@(posedge clk) disable iff (!bus_rst_n) !$isunknown(irq))
+  assert property (@(posedge clk) disable iff (!tb_rst_n) !$isunknown(irq))
   else fail("irq_o is X out of reset");
 
   a_irq_low_in_reset :
@@ -116,6 +118,7 @@ module omp_tb_top
     int unsigned seed;
     if (!$value$plusargs("TEST=%s", test)) test = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("FAIL_LIMIT=%d", fail_print_limit));
     void'($urandom(seed));
     $display("test %s, seed %0d, build %0d: LANES %0d K_MAX %0d M_MAX %0d N_MAX %0d", test, seed,
              BUILD, Cfg.lanes, Cfg.k_max, Cfg.m_max, Cfg.n_max);
@@ -167,6 +170,10 @@ module omp_tb_top
         env.test_reset();
       end
       "doorbell": env.test_doorbell();
+      "support": env.test_support();
+      "crossing": env.test_crossing();
+      "corner_stops": env.test_corner_stops();
+      "k_limits": env.test_k_limits();
       "doorbell_b2b": begin
         u_apb.set_gaps(0, 0);
         env.test_doorbell();

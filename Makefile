@@ -191,8 +191,8 @@ support crossing: %: $(TARGET_BIN)
 mutants:
 	python3 dv/mutants/run.py
 
-# Mutants of the units whose own testbenches pass run with every landing.
-MUTANT_UNITS := corr_array ls
+# Every unit runs at the top level, so every unit's mutants run with every landing.
+MUTANT_UNITS := job_mgr seq orth corr_array ls dict_store dma
 
 mutants-ci:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS)

@@ -355,8 +355,8 @@ task matrix_case(int unsigned fault, bit behind, logic [1:0] resp);
   longint unsigned failed_at;
   longint unsigned running_result;
   string what;
-  what = $sformatf("%s %s%s", resp == RespSlverr ? "SLVERR" : "DECERR", fault_name(fault),
-                   behind ? " of the prefetched job" : "");
+  what = {resp == RespSlverr ? "SLVERR " : "DECERR ", fault_name(fault)};
+  if (behind) what = {what, " of the prefetched job"};
   $display("case: %s", what);
   snap_counters();
   u_mem.clear_events();

@@ -738,7 +738,8 @@ task test_abort_backsub();
     backsub_pair(k, pilots, first, second);
     doorbell();
     wait_event(AxiEventRLast, first.pilot_addr, pilot_end(first), pilots_in, what);
-    wait_until(pilots_in + span + offsets[i] - 3);
+    // signed sum, since an int next to an unsigned longint is zero-extended
+    wait_until(longint'(pilots_in) + longint'(span) + longint'(offsets[i]) - 3);
     abort_pos(first.pos, aborted_at);
     wait_entry(first_status);
     if (first_status[15:8] == StatusAborted) begin
@@ -760,7 +761,7 @@ task test_abort_backsub();
     what = $sformatf("watchdog %0d cycles before the result write", -offsets[i]);
     snap_counters();
     u_mem.clear_events();
-    u_apb.write(RegWatchdogLimit, span + offsets[i]);
+    u_apb.write(RegWatchdogLimit, 32'(longint'(span) + longint'(offsets[i])));
     backsub_pair(k, pilots, first, second);
     doorbell();
     wait_event(AxiEventRLast, first.pilot_addr, pilot_end(first), pilots_in, what);

@@ -173,20 +173,39 @@ study:
 synth:
 	$(MAKE) -C syn synth
 
-# The full support set (2,000 jobs) and the crossing sweep on the default build.
+# The full support set runs as one shard per dictionary file, side by side, and its
+# figure is the sum over the shards.
 TARGET_BIN := $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
-TARGET_ARGS_support := +SUPPORT_JOBS=2000
-TARGET_ARGS_crossing :=
+TARGET_PLUSARGS := +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 +TIMEOUT=2000000000
+SUPPORT_SHARDS := 0 1 2 3
+SUPPORT_SHARD_JOBS := 500
 
 .PHONY: support crossing
-support crossing: %: $(TARGET_BIN)
-	@log=$(TB_DIR)/build$(DEFAULT_BUILD)/$*-target.log; start=$$(date +%s); \
-	  $(TARGET_BIN) +TEST=$* +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	    +TIMEOUT=2000000000 $(TARGET_ARGS_$*) > $$log 2>&1; rc=$$?; \
-	  grep -E '^(support|crossing|LS crossing|  +[0-9.]+ |   SNR|FAIL)' $$log; \
+support: $(TARGET_BIN)
+	@dir=$(TB_DIR)/build$(DEFAULT_BUILD); start=$$(date +%s); \
+	for f in $(SUPPORT_SHARDS); do \
+	  $(TARGET_BIN) +TEST=support +SUPPORT_FILE=$$f +SUPPORT_JOBS=$(SUPPORT_SHARD_JOBS) \
+	    $(TARGET_PLUSARGS) > $$dir/support-$$f.log 2>&1 & \
+	done; wait; \
+	status=0; same=0; total=0; \
+	for f in $(SUPPORT_SHARDS); do \
+	  log=$$dir/support-$$f.log; grep -E '^(support miss|FAIL)' $$log; \
+	  line=$$(grep -E '^support identity: [0-9]+ of [0-9]+ ' $$log); \
+	  checks=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log); \
+	  echo "   shard $$f: $${line:-no support line} | $${checks:-no summary line}"; \
+	  [[ "$$checks" =~ ' 0 failed' ]] || status=1; \
+	  set -- $$line; same=$$((same + $${3:-0})); total=$$((total + $${5:-0})); \
+	done; \
+	echo "support identity on build $(DEFAULT_BUILD): $$same of $$total jobs, target 98 % of $$(( $(words $(SUPPORT_SHARDS)) * $(SUPPORT_SHARD_JOBS) ))"; \
+	[ $$total = $$(( $(words $(SUPPORT_SHARDS)) * $(SUPPORT_SHARD_JOBS) )) ] && [ $$((same * 100)) -ge $$((total * 98)) ] || status=1; \
+	echo "support: exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
+
+crossing: $(TARGET_BIN)
+	@log=$(TB_DIR)/build$(DEFAULT_BUILD)/crossing.log; start=$$(date +%s); \
+	  $(TARGET_BIN) +TEST=crossing $(TARGET_PLUSARGS) > $$log 2>&1; rc=$$?; \
+	  grep -E '^(crossing|LS crossing|  +[0-9.]+ |   SNR|FAIL)' $$log; \
 	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log || echo "no summary line in $$log"; \
-	  echo "$* on build $(DEFAULT_BUILD): exit $$rc after $$(( $$(date +%s) - start )) s, log $$log"; \
-	  exit $$rc
+	  echo "crossing: exit $$rc after $$(( $$(date +%s) - start )) s, log $$log"; exit $$rc
 
 mutants:
 	python3 dv/mutants/run.py

@@ -266,10 +266,15 @@ task test_support();
   int unsigned same_order = 0;
   case_job_t cases[$];
   case_pending_t pending[$];
+  int first_file = 0;
+  int last_file = SupportFiles - 1;
+  bit shard;
   if (!$value$plusargs("SUPPORT_JOBS=%d", limit)) limit = 16;
+  shard = $value$plusargs("SUPPORT_FILE=%d", first_file);
+  if (shard) last_file = first_file;
   u_mem.configure(2, 8, 0);
   host_init();
-  for (int file = 0; file < SupportFiles && total < limit; file++) begin
+  for (int file = first_file; file <= last_file && total < limit; file++) begin
     string name;
     string dict_name;
     int fd;
@@ -314,7 +319,9 @@ task test_support();
   check_eq(total, limit, "support jobs run");
   $display("support identity: %0d of %0d jobs (%0.2f %%), %0d in selection order, target 98 %%",
            same, total, 100.0 * same / (total ? total : 1), same_order);
-  check(same * 100 >= total * 98, $sformatf(
+  // A run of one file is a shard of the full set, and make support judges the sum.
+  if (!shard)
+    check(same * 100 >= total * 98, $sformatf(
         "support identical to double precision in %0d of %0d jobs, below 98 %%", same, total));
   drain_check();
 endtask

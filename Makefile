@@ -74,7 +74,7 @@ $(LINT_RUNS): lint-%:
 
 # TEST
 test:
-	@$(MAKE) --no-print-directory -j$(JOBS) tb-bins
+	@$(MAKE) --no-print-directory -j$(JOBS) -k tb-bins unit-bins
 	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
 	  $(MAKE) --no-print-directory test-summary
 
@@ -100,6 +100,17 @@ $(TEST_RUNS): run-%:
 	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$dir/$$t.log 2>&1; \
 	  echo $$? > $$dir/$$t.rc; \
 	  echo "   ran build $$b $$t: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
+
+# Unit testbenches compile beside the top-level ones.
+UNIT_BINS := $(addprefix unit-bin-,$(notdir $(UNIT_DIRS)))
+.PHONY: unit-bins $(UNIT_BINS)
+
+unit-bins: $(UNIT_BINS)
+
+$(UNIT_BINS): unit-bin-%:
+	@mkdir -p $(TB_DIR)
+	@$(MAKE) --no-print-directory -C dv/unit/$* build > $(TB_DIR)/unit_$*_build.log 2>&1 \
+	  || { tail -n 40 $(TB_DIR)/unit_$*_build.log; exit 1; }
 
 unit-tests:
 	@mkdir -p $(TB_DIR)

@@ -47,7 +47,7 @@ TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 	$(foreach t,$(LANES32_TESTS),run-1-$(t))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
-.PHONY: all lint test elab study synth mutants mutants-ci tb-bins test-runs test-summary unit-tests clean
+.PHONY: all lint test elab study synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
 .PHONY: load-beside-jobs
 .PHONY: $(TEST_RUNS)
 
@@ -215,6 +215,9 @@ MUTANT_UNITS := job_mgr seq orth corr_array ls dict_store dma
 
 mutants-ci:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS)
+
+mutants-eqy:
+	python3 dv/mutants/run.py --eqy-only
 
 clean:
 	rm -rf build/tb build/lint build/elab

@@ -11,6 +11,11 @@ testbench, each behind a run-time selector (+MUTANT=<number>) that exists
 only in that copy. The copy also runs once with no mutant selected, and
 must pass, so a broken rewrite cannot pass for a kill. Other rows, such as
 continuation lines, get a copy and a build of their own.
+
+A survivor with an equivalence proof (dv/mutants/eqy/<id>.eqy) is run through
+eqy against a copy of its file that holds the mutated line, and counts as
+proved-equivalent only when eqy reports the designs equivalent. --eqy-only
+runs the proofs without the simulations.
 """
 import argparse
 import concurrent.futures
@@ -25,6 +30,9 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "eqy")
+PROOF_REASONS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
+PROOF_WORK = os.path.join(ROOT, "build", "eqy")
 SELECTOR = "omp_pkg::omp_mutant_active"
 TOP_CYCLE_LIMIT = 600000
 SELECTOR_DECL = """
@@ -173,11 +181,44 @@ def run_once(tree, test, kind, rest, mutant, log, timeout):
     return "killed" if result.returncode != 0 else "survived"
 
 
+def proof_file(row):
+    path = os.path.join(PROOFS, row["id"] + ".eqy")
+    return path if os.path.exists(path) else None
+
+
+def prove(row, jobs, timeout):
+    """Run the row's eqy proof against a mutated copy of its file. Gives the outcome."""
+    # The .eqy file reads the mutated copy from build/eqy/src/<id>/, relative to the tree root.
+    source = os.path.join(PROOF_WORK, "src", row["id"])
+    shutil.rmtree(source, ignore_errors=True)
+    os.makedirs(source)
+    flat = dict(row, file=os.path.basename(row["file"]))
+    shutil.copy(os.path.join(ROOT, row["file"]), source)
+    if not edit_line(source, flat, row["new"]):
+        return "line-gone"
+
+    run_dir = os.path.join(PROOF_WORK, "run", row["id"])
+    log = os.path.join(PROOF_WORK, row["id"] + ".log")
+    command = ["eqy", "-f", "-j", str(jobs), "-d", run_dir, proof_file(row)]
+    env = dict(os.environ, TMPDIR="/tmp")
+    with open(log, "w") as out:
+        try:
+            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, cwd=ROOT,
+                                    env=env, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "not-proved"
+    passed = "Successfully proved designs equivalent" in open(log).read()
+    return "proved-equivalent" if result.returncode == 0 and passed else "not-proved"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only these units")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--eqy-only", action="store_true",
+                        help="run the equivalence proofs only, as if every proved row survived")
+    parser.add_argument("--eqy-timeout", type=int, default=900)
     args = parser.parse_args()
     rows = read_tsv(TABLE)
     if not rows:
@@ -186,6 +227,10 @@ def main():
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
     waived = {w["id"]: w["reason"] for w in read_tsv(WAIVERS)}
+    reasons = {p["id"]: p["reason"] for p in read_tsv(PROOF_REASONS)}
+    if args.eqy_only:
+        rows = [r for r in rows if proof_file(r)]
+        return report(rows, {r["id"]: "survived" for r in rows}, {}, {}, waived, reasons, args)
     os.makedirs(WORK, exist_ok=True)
 
     # COPIES
@@ -257,6 +302,16 @@ def main():
                 and not base_ok.get((bench, row["test"]), False):
             outcome[row["id"]] = "base-failed"
 
+    return report(rows, outcome, single, base_ok, waived, reasons, args)
+
+
+def report(rows, outcome, single, base_ok, waived, reasons, args):
+    # PROOFS
+    os.makedirs(PROOF_WORK, exist_ok=True)
+    for row in rows:
+        if outcome.get(row["id"]) == "survived" and proof_file(row):
+            outcome[row["id"]] = prove(row, args.jobs, args.eqy_timeout)
+
     # REPORT
     counts = {}
     failed = []
@@ -266,18 +321,27 @@ def main():
         note = ""
         if result == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
+        elif result == "proved-equivalent":
+            proof = os.path.relpath(proof_file(row), ROOT)
+            note = f" (eqy {proof}: {reasons.get(row['id'], 'no reason given')})"
+        elif result == "not-proved" and row["id"] in waived:
+            note = f" (eqy failed, waived: {waived[row['id']]})"
         elif result != "killed":
             failed.append(row["id"])
         how = "own copy" if row["id"] in single else "shared copy"
+        if args.eqy_only:
+            how = "proof only"
         print(f"{row['id']} {row['unit']:10s} {row['file']}:{row['line']} {row['operator']:10s} "
               f"{result}{note} [{how}, {row['test']}]")
     for (bench, test), ok in sorted(base_ok.items(), key=str):
         if not ok:
             print(f"unmutated run of {test} in the shared copy failed")
     killed = counts.get("killed", 0)
-    print(f"mutants: {killed} killed, {len(rows) - killed} not killed "
+    proved = counts.get("proved-equivalent", 0)
+    print(f"mutants: {killed} killed, {proved} proved equivalent, "
+          f"{len(rows) - killed - proved} neither "
           f"({', '.join(f'{k} {v}' for k, v in sorted(counts.items()))})")
-    print(f"{killed} passed, {len(failed)} failed")
+    print(f"{killed + proved} passed, {len(failed)} failed")
     return 1 if failed or not all(base_ok.values()) else 0
 
 

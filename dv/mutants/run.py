@@ -22,6 +22,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -202,13 +203,17 @@ def prove(row, jobs, timeout):
     command = ["eqy", "-f", "-j", str(jobs), "-d", run_dir, proof_file(row)]
     env = dict(os.environ, TMPDIR="/tmp")
     with open(log, "w") as out:
+        # eqy runs its partitions in child processes, so a time-out ends the whole group.
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, cwd=ROOT,
+                                   env=env, start_new_session=True)
         try:
-            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, cwd=ROOT,
-                                    env=env, timeout=timeout)
+            returncode = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
             return "not-proved"
     passed = "Successfully proved designs equivalent" in open(log).read()
-    return "proved-equivalent" if result.returncode == 0 and passed else "not-proved"
+    return "proved-equivalent" if returncode == 0 and passed else "not-proved"
 
 
 def main():

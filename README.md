@@ -68,9 +68,13 @@ tests against the reference model, and `make elab` reads the design into
 Yosys and checks for latches, loops and undriven or multiply driven nets.
 `make mutants-ci` applies the rows of `dv/mutants/mutants.tsv` (deliberate
 test bugs, each applied to a copy of the tree) for the units whose own
-testbenches pass, and fails if one survives unwaived. `make mutants` runs
-every row, `make study` the numerics study and `make synth` the synthesis
-of the default build.
+testbenches pass, and fails if one survives unwaived. A survivor with an
+eqy configuration in `dv/mutants/eqy/<id>.eqy` is compared against the
+unmutated module and passes as proved equivalent only when eqy reports the
+designs equivalent. The reasons are in `dv/mutants/proofs.tsv`.
+`make mutants-eqy` runs those proofs alone. `make mutants` runs every row,
+`make study` the numerics study and `make synth` the synthesis of the
+default build.
 
 ## Measured results
 

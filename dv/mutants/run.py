@@ -197,6 +197,8 @@ def prove(row, jobs, timeout):
     shutil.copy(os.path.join(ROOT, row["file"]), source)
     if not edit_line(source, flat, row["new"]):
         return "line-gone"
+    if shutil.which("eqy") is None:
+        return "not-proved"
 
     run_dir = os.path.join(PROOF_WORK, "run", row["id"])
     log = os.path.join(PROOF_WORK, row["id"] + ".log")

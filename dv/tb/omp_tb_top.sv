@@ -108,6 +108,7 @@ module omp_tb_top
     `include "omp_tb_targets.svh"
     `include "omp_tb_dict.svh"
     `include "omp_tb_errors.svh"
+    `include "omp_tb_mutkill.svh"
   endclass
 
   omp_tb_env env;
@@ -192,6 +193,7 @@ module omp_tb_top
       "completion_write_error": env.test_completion_write_error();
       "result_backpressure": env.test_result_backpressure();
       "reset_traffic": env.test_reset_traffic();
+      "pilot_address_checks": env.test_pilot_address_checks();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

@@ -343,7 +343,9 @@ task submit_desc(logic [8:0][31:0] desc, ref logic [31:0] pilots[]);
   // memory
   if (desc[5][31:16] == 0)
     foreach (pilots[i]) u_mem.write32(job.pilot_addr + longint'(i) * 4, pilots[i]);
-  if (job.result_in_range) u_mem.fill(job.result_addr, ResultBytes, Poison);
+  // The beat after the largest result is poisoned too, because the scoreboard checks that
+  // nothing past the support was written, also when the support is K_MAX.
+  if (job.result_in_range) u_mem.fill(job.result_addr, ResultBytes + ResultAtomBytes, Poison);
   entry = SqBase + longint'(sq_tail % RingEntries) * DescBytes;
   for (int w = 0; w < 9; w++) u_mem.write32(entry + longint'(w) * 4, desc[w]);
   for (int w = 9; w < DescBytes / 4; w++) u_mem.write32(entry + longint'(w) * 4, $urandom);

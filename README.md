@@ -102,7 +102,7 @@ default build has not finished synthesis, see the known issues.
 
 - The full default build has not been synthesized: one `make synth` attempt ran out of memory in Yosys (9.4 GB at 39 minutes) while other builds shared the machine, so cell count, macro count and worst slack of the whole block are not known.
 - The 2,000-job support check and the LS crossing point have been measured on the reference model only, not on the RTL.
-- Of the 30 mutant rows, only those of the correlation array and the LS unit run (in `make mutants-ci`); the rows of the other five units wait for their own testbenches or a top-level run per mutant. Rows M03, M15, M18 and M31 survive their tests and are proved equivalent by eqy (`make mutants-eqy`, about ten minutes), so no row is waived. M15 is proved in build 3 and M31 in build 1, the builds of their tests. M04 and M10 survive with no proof.
+- Of the 30 mutant rows, only those of the correlation array and the LS unit run (in `make mutants-ci`); the rows of the other five units wait for their own testbenches or a top-level run per mutant. Rows M03, M15, M18 and M31 survive their tests and are proved equivalent by eqy (`make mutants-eqy`, about 16 minutes on eight cores), so no row is waived. M15 is proved in build 3 and M31 in build 1, the builds of their tests. M04 and M10 survive with no proof.
 - With the simulator seed at 3 or 4 (`make test SEED=3`), the reset assertions of the testbench fire at the first clock edge: flops that start random see no reset edge when reset is already low at time zero, so outputs are briefly high before the first edge. Seed 1, which `make test` uses, passes.
 - Coverage and formal targets are not written yet, although every unit now runs at the top level.
 - Abort, watchdog, ECC injection at the top level, completion-write errors, the second slot, loads beside jobs, the scrubber and the largest dictionaries (M=255 N=514, M=200 N=650) are built in the RTL in part but have no top-level test yet; the rows marked planned in `doc/design_review.rst` wait on them.

@@ -126,9 +126,9 @@ The adder tree's failing paths start at its `prod_i` ports, which the SDC
 gives 1,000 ps of input delay. Inside the array these inputs come straight
 from the lanes' product flops.
 
-One run of `.ci/run` on a clean clone took 2,590 s on 8 cores, with other
-simulations and a synthesis sharing the machine: `make lint` 70 s,
-`make test` 970 s, `make elab` 913 s and `make mutants-ci` 637 s. On a
+One run of `.ci/run` on a clean clone took 2,330 s on 8 cores, with other
+simulations sharing the machine for part of it: `make lint` 41 s,
+`make test` 810 s, `make elab` 606 s and `make mutants-ci` 873 s. On a
 2-core machine it has not been timed.
 
 ## Known issues

@@ -43,7 +43,16 @@ AXI4 use
   dictionary-load reads. The engine accepts read data interleaved between
   IDs.
 - SLVERR and DECERR are both treated as errors of the transfer that got
-  them.
+  them. A transfer is one whole request of the engine: a descriptor read,
+  a job's pilot read, a job's result-buffer write, a completion-entry
+  write, or a whole dictionary load, however many bursts and beats it is
+  split into.
+- CNT_AXI_ERRORS counts errored transfers, not beats. A transfer with
+  several errored beats or bursts counts once, when its last response has
+  arrived, and gives one error-log entry. The status and log code do not
+  tell SLVERR from DECERR. A load that gets an error response still reads
+  to its end, drops the beats, and ends READ_ERROR after its last
+  response.
 
 Reset
 -----
@@ -247,7 +256,9 @@ Descriptor checks, in this order, the first failing one deciding:
 3. DICT_MISMATCH: M, N or the dictionary ID differ from the slot's.
 
 A load start and a descriptor check in the same cycle are ordered load
-first, so the check sees the slot LOADING.
+first, so the check sees the slot LOADING. A START that is refused, with
+BAD_SHAPE or as an illegal write while a load runs, is no load start, so
+a check in its cycle sees both slots as they were.
 
 Result buffer
 -------------

@@ -14,6 +14,8 @@ SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.
 SEED_RUNS := random-seed2
+# The random fault test runs on two fixed seeds.
+SEED_RUNS += fuzz-seed1 fuzz-seed2
 SEED ?= 1
 JOBS ?= 8
 RUN_TIMEOUT ?= 1200
@@ -49,7 +51,7 @@ TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
-.PHONY: load-beside-jobs
+.PHONY: load-beside-jobs fuzz-seeds fuzz-seeds-summary
 .PHONY: $(TEST_RUNS)
 
 all: lint test elab
@@ -177,6 +179,40 @@ load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$dir/load_beside_jobs.log 2>&1; \
 	  rc=$$?; grep -E '^load beside jobs|^[0-9]+ passed, [0-9]+ failed$$' $$dir/load_beside_jobs.log; \
 	  exit $$rc
+
+# RANDOM SEEDS (outside the per-landing CI for its run time)
+# The random fault test and the random test of every build run on FUZZ_SEEDS seeds from
+# FUZZ_FIRST_SEED, up to JOBS at a time, seed by seed so that a stopped run has covered
+# every build alike. The summary counts the runs that left an exit code.
+FUZZ_SEEDS ?= 32
+FUZZ_FIRST_SEED ?= 1
+FUZZ_TESTS := fuzz random
+FUZZ_SEED_LIST = $(shell seq $(FUZZ_FIRST_SEED) $$(( $(FUZZ_FIRST_SEED) + $(FUZZ_SEEDS) - 1 )))
+
+fuzz-seeds: $(TB_BINS)
+	@for s in $(FUZZ_SEED_LIST); do for b in $(BUILDS); do for t in $(FUZZ_TESTS); do \
+	  echo "$$b $$t $$s"; done; done; done | \
+	  xargs -P $(JOBS) -L 1 sh -c 'dir=$(TB_DIR)/build$$0/seeds; mkdir -p $$dir; \
+	    timeout $(RUN_TIMEOUT) $(TB_DIR)/build$$0/Vomp_tb_top +TEST=$$1 +SEED=$$2 \
+	      +verilator+seed+$$2 +verilator+rand+reset+2 > $$dir/$$1-$$2.log 2>&1; \
+	    echo $$? > $$dir/$$1-$$2.rc'
+	@$(MAKE) --no-print-directory fuzz-seeds-summary
+
+fuzz-seeds-summary:
+	@status=0; for b in $(BUILDS); do \
+	  seeds=""; checked=0; failed=0; list=""; \
+	  for t in $(FUZZ_TESTS); do runs=0; for s in $(FUZZ_SEED_LIST); do \
+	    dir=$(TB_DIR)/build$$b/seeds; [ -f $$dir/$$t-$$s.rc ] || continue; \
+	    runs=$$((runs + 1)); rc=$$(cat $$dir/$$t-$$s.rc); log=$$dir/$$t-$$s.log; \
+	    done_jobs=$$(sed -n 's/^jobs: [0-9]* submitted, \([0-9]*\) completed.*/\1/p' $$log | tail -n 1); \
+	    checked=$$((checked + $${done_jobs:-0})); \
+	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	    if [ "$$rc" != 0 ] || ! [[ "$$line" =~ ' 0 failed' ]]; then \
+	      failed=$$((failed + 1)); list="$$list $$t:$$s"; fi; \
+	  done; seeds="$$seeds $$t $$runs,"; done; \
+	  echo "build $$b: seeds run:$${seeds%,}; $$checked jobs checked; $$failed failed$${list:+ ($${list# })}"; \
+	  [ $$failed = 0 ] || status=1; \
+	done; exit $$status
 
 # NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside the per-landing CI)
 study:

@@ -233,7 +233,9 @@ Dictionary loads
 
 ``load_start`` is a one-cycle pulse with ``load_desc`` stable. The
 dictionary store checks the shape first, and a refused load leaves every
-slot as it was. The job manager keeps ``slot_in_use`` high for a slot
+slot as it was. The register file applies the same shape rule at the
+START write, and only a start that passes it counts as a load start for a
+descriptor check in the same cycle. The job manager keeps ``slot_in_use`` high for a slot
 while any job that passed its check on that slot has not completed, and
 the load's first bank write waits until it is low. ``load_done`` pulses
 with the final ``load_status``. The job manager raises ``load_start``

@@ -34,7 +34,7 @@ module omp_job_fetch
 
     // dictionary slots
     input omp_slot_info_t [1:0] slot_info_i,
-    input logic                 load_start_i,
+    input logic                 load_accept_i,
     input logic                 load_slot_i,
 
     // descriptor fetch for the places
@@ -154,10 +154,11 @@ module omp_job_fetch
     end
   end
 
-  // A load start in the check cycle is ordered first, so its slot counts as LOADING.
+  // A load start accepted in the check cycle is ordered first, so its slot counts as LOADING.
+  // A refused start changes no slot and is not seen here.
   assign slot_info = slot_info_i[check_desc.slot];
   assign slot_not_ready = (slot_info.state != SlotValid)
-      || (load_start_i && (load_slot_i == check_desc.slot));
+      || (load_accept_i && (load_slot_i == check_desc.slot));
   assign slot_mismatch = (slot_info.m != check_desc.m[MW-1:0])
       || (slot_info.n != check_desc.n[NW-1:0]) || (slot_info.dict_id != check_desc.dict_id);
   assign desc_err = desc_done_resp_i != RespOkay && desc_done_resp_i != RespExokay;

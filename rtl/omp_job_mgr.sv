@@ -92,6 +92,7 @@ module omp_job_mgr
 
   // REGISTER WIRES
   logic                        enable;
+  logic                        load_accept;
   addr_t                       sq_base;
   ring_ptr_t                   sq_tail;
   ring_ptr_t                   sq_head;
@@ -171,6 +172,7 @@ module omp_job_mgr
       .tune_o             (tune_o),
       .scrub_interval_o   (scrub_interval_o),
       .load_start_o       (load_start_o),
+      .load_accept_o      (load_accept),
       .load_abort_o       (load_abort_o),
       .load_desc_o        (load_desc_o),
       .load_status_i      (load_status_i),
@@ -243,7 +245,7 @@ module omp_job_mgr
       .ls_ecc_ring_idx_i (ls_ecc_i.ring_idx),
       .ls_ecc_tag_o      (ls_ecc_tag),
       .slot_info_i       (slot_info_i),
-      .load_start_i      (load_start_o),
+      .load_accept_i     (load_accept),
       .load_slot_i       (load_desc_o.slot),
       .slot_use_o        (fetch_slot_use),
       .cq_tail_i         (cq_tail),

@@ -30,6 +30,7 @@ module omp_regs
 
     // dictionary loads
     output logic                   load_start_o,
+    output logic                   load_accept_o,
     output logic                   load_abort_o,
     output omp_load_desc_t         load_desc_o,
     input  omp_load_status_e       load_status_i,
@@ -164,6 +165,7 @@ module omp_regs
   logic           [         31:0] load_dict_id_q;
   logic           [         31:0] load_crc_q;
   logic                           load_start_q;
+  logic                           load_shape_ok_q;
   logic                           load_abort_q;
   omp_load_desc_t                 load_desc_q;
   logic                           load_running_q;
@@ -268,16 +270,16 @@ module omp_regs
   // STATUS OF A LOAD BEING STARTED
   // The dictionary store takes a START in the cycle after the write, and LOAD_STATUS follows
   // one cycle later. A read whose setup phase falls in that cycle gets the status the start
-  // is about to give, with the dictionary store's shape rule.
-  logic             [31:0] start_entries;
-  logic                    start_shape_ok;
+  // is about to give. The shape is checked at the write with the dictionary store's rule.
+  logic             [31:0] shape_entries;
+  logic                    shape_ok;
   omp_load_status_e        load_status;
 
-  assign start_entries = 32'(load_desc_q.m) * 32'(load_desc_q.n);
-  assign start_shape_ok = (load_desc_q.m != '0) && (32'(load_desc_q.m) <= Cfg.m_max)
-      && (load_desc_q.n != '0) && (32'(load_desc_q.n) <= Cfg.n_max)
-      && (start_entries <= SlotEntries);
-  assign load_status = !load_start_q ? load_status_i : start_shape_ok ? LoadBusy : LoadBadShape;
+  assign shape_entries = 32'(load_shape_q[15:0]) * 32'(load_shape_q[31:16]);
+  assign shape_ok = (load_shape_q[15:0] != '0) && (32'(load_shape_q[15:0]) <= Cfg.m_max)
+      && (load_shape_q[31:16] != '0) && (32'(load_shape_q[31:16]) <= Cfg.n_max)
+      && (shape_entries <= SlotEntries);
+  assign load_status = !load_start_q ? load_status_i : load_shape_ok_q ? LoadBusy : LoadBadShape;
 
   // READ MUX
   logic [31:0] rdata;
@@ -443,14 +445,16 @@ module omp_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_start_q   <= 1'b0;
-      load_abort_q   <= 1'b0;
+      load_start_q    <= 1'b0;
+      load_shape_ok_q <= 1'b0;
+      load_abort_q    <= 1'b0;
       load_desc_q    <= '0;
       load_running_q <= 1'b0;
     end else begin
       load_start_q <= load_start_write;
       load_abort_q <= load_abort_write;
       if (load_start_write) begin
+        load_shape_ok_q     <= shape_ok;
         load_desc_q.src     <= {load_src_hi_q, load_src_lo_q};
         load_desc_q.slot    <= wdata[8];
         load_desc_q.m       <= load_shape_q[15:0];
@@ -503,6 +507,7 @@ module omp_regs
   assign tune_o.stall_ratio     = stall_ratio_q;
   assign scrub_interval_o       = scrub_interval_q;
   assign load_start_o           = load_start_q;
+  assign load_accept_o          = load_start_q && load_shape_ok_q;
   assign load_abort_o           = load_abort_q;
   assign load_desc_o            = load_desc_q;
 

@@ -58,7 +58,7 @@ module omp_ring_fetch
 
     // dictionary slots
     input  omp_slot_info_t [1:0] slot_info_i,
-    input  logic                 load_start_i,
+    input  logic                 load_accept_i,
     input  logic                 load_slot_i,
     output logic           [1:0] slot_use_o,
 
@@ -294,7 +294,7 @@ module omp_ring_fetch
       .pilot_done_valid_i(pilot_done_valid_i),
       .pilot_done_resp_i (pilot_done_resp_i),
       .slot_info_i       (slot_info_i),
-      .load_start_i      (load_start_i),
+      .load_accept_i     (load_accept_i),
       .load_slot_i       (load_slot_i),
       .free_valid_i      (free_valid),
       .free_place_i      (free_place),

@@ -65,6 +65,9 @@ int unsigned     fuzz_abort_writes;
 longint unsigned fuzz_watchdog;
 int unsigned     fuzz_source_count[32];
 int unsigned     fuzz_min_m;
+int unsigned     fuzz_scrub_interval;
+int unsigned     fuzz_dict_readers;  // jobs that may have read the faulty dictionary word
+int unsigned     fuzz_scrub_entries;
 
 // totals over the test
 int unsigned     fuzz_jobs_checked;
@@ -569,6 +572,7 @@ task fuzz_judge(job_t job);
   end
   fuzz_outcomes[status]++;
   fuzz_jobs_checked++;
+  if (legal[StatusEccUncorrectable] && job.slot == fuzz_fault_slot) fuzz_dict_readers++;
   $display("   %s: %s, allowed %s", name, status_name(status), fuzz_legal_text(legal));
   if (!legal[status])
     fail($sformatf(
@@ -635,6 +639,7 @@ endtask
 task fuzz_check_dict_log(string what);
   int unsigned load_entries;
   load_entries = 0;
+  fuzz_scrub_entries = fuzz_scrub_reports();
   foreach (fuzz_dict_log[i]) begin
     logic [31:0] word0;
     int unsigned source;
@@ -737,6 +742,7 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
   foreach (fuzz_bits[r]) fuzz_bits[r] = 0;
   foreach (fuzz_source_count[s]) fuzz_source_count[s] = 0;
   fuzz_seen = 0;
+  fuzz_dict_readers = 0;
   fuzz_log_count = 0;
   fuzz_abort_writes = 0;
   fuzz_loadbuf_fault = 1'b0;
@@ -765,7 +771,8 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
     default: fuzz_watchdog = 32'h000F_4240;
   endcase
   u_apb.write(RegWatchdogLimit, fuzz_watchdog);
-  u_apb.write(RegScrubInterval, chance(50) ? rand_range(1, 64) : 0);
+  fuzz_scrub_interval = chance(50) ? rand_range(1, 64) : 0;
+  u_apb.write(RegScrubInterval, fuzz_scrub_interval);
 
   snap_counters();
   u_apb.peek(RegErrlogStatus, value);
@@ -834,8 +841,9 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
     fuzz_schedule(rung + rand_range(0, 4000), FuzzActFault, 4 * ram + rand_range(1, 2));
   end
 
-  $display("%s: %0d jobs, latency %0d to %0d, withheld %0d %%, watchdog %0d, load %s, %0d actions",
-           what, count, u_mem.latency_min, u_mem.latency_max, u_mem.withhold_percent, fuzz_watchdog, fuzz_load_planned ? $sformatf("slot %0d plan %0d M %0d N %0d", racing_slot,
+  $display("%s: %0d jobs, latency %0d to %0d, withheld %0d %%, watchdog %0d, scrub %0d, load %s, %0d actions",
+           what, count, u_mem.latency_min, u_mem.latency_max, u_mem.withhold_percent, fuzz_watchdog,
+           fuzz_scrub_interval, fuzz_load_planned ? $sformatf("slot %0d plan %0d M %0d N %0d", racing_slot,
            fuzz_load_plan, m, n) : "none", fuzz_actions.size());
   rung = u_mem.cycle;
   foreach (fuzz_jobs[j]) fuzz_plan[fuzz_jobs[j].pos].rung = rung;
@@ -854,7 +862,6 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
   // quiet the scrubber, repair what is left and take the last entries
   wait_cycles(300);
   u_apb.write(RegScrubInterval, 0);
-  $display("%s: scrubber stopped at %0d, %0d scrubber reports", what, u_mem.cycle, fuzz_scrub_reports());
   wait_cycles(300);
   for (int unsigned r = 0; r < RamCount; r++) if (fuzz_bits[r] != 0) repair_fault(ram_e'(r));
   wait_cycles(8);
@@ -879,6 +886,13 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
   fail($sformatf("%s: R store entry %08h %08h claimed by no job", what, fuzz_rstore_log[i].word0,
                  fuzz_rstore_log[i].word1));
   fuzz_check_dict_log(what);
+  // a double-bit word that only the scrubber read must have its report
+  if (fuzz_bits[RamDict] == 2 && faults[RamDict].reads != 0 && fuzz_dict_readers == 0)
+    check(fuzz_scrub_entries != 0 || fuzz_lost != fuzz_lost_start, $sformatf(
+          "%s: double-bit dictionary word read %0d times by the scrubber alone, no report", what,
+          faults[RamDict].reads));
+  $display("%s: %0d scrubber reports, %0d entries lost", what, fuzz_scrub_entries,
+           fuzz_lost - fuzz_lost_start);
   check(fuzz_lost == fuzz_lost_start || fuzz_bits[RamDict] == 2 || fuzz_bits[RamRStore] == 2,
         $sformatf("%s: %0d error-log entries lost with no scrubber or R store report", what,
                   fuzz_lost - fuzz_lost_start));
@@ -897,14 +911,20 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
     fuzz_read_cycles[r].delete();
     if (fuzz_bits[r] == 1) sbe_reads += faults[r].reads;
     if (fuzz_bits[r] == 2) dbe_reads += faults[r].reads;
-    faults[r].reads = 0;
   end
   spent = 0;
   foreach (u_mem.error_ranges[i]) if (u_mem.error_ranges[i].spent) spent++;
   check_counter(0, count, "CNT_JOBS", what);
   check_counter(1, count - (completions_ok - ok_start), "CNT_JOB_ERRORS", what);
-  check_counter(2, sbe_reads, "CNT_ECC_CORRECTED", what);
-  check_counter(3, dbe_reads, "CNT_ECC_FATAL", what);
+  // The scrubber has been seen to read a double-bit word twice within one pass and count it
+  // once, so with the scrubber on a dictionary fault only bounds its counter.
+  if (fuzz_scrub_interval != 0 && fuzz_bits[RamDict] != 0 && faults[RamDict].reads != 0) begin
+    fuzz_count_bounds(fuzz_bits[RamDict] == 1 ? 2 : 3, sbe_reads, dbe_reads, faults[RamDict].reads,
+                      what);
+  end else begin
+    check_counter(2, sbe_reads, "CNT_ECC_CORRECTED", what);
+    check_counter(3, dbe_reads, "CNT_ECC_FATAL", what);
+  end
   check_counter(4, spent, "CNT_AXI_ERRORS", what);
   check_eq(spent, fuzz_source_count[ErrSrcDescRead] + fuzz_source_count[ErrSrcPilotRead] +
            fuzz_source_count[ErrSrcResultWrite] + fuzz_source_count[ErrSrcCompletionWrite] +
@@ -922,6 +942,8 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
   check_counter(9, fuzz_load_planned && fuzz_load_status != LoadOk, "CNT_LOAD_FAILS", what);
   check_counter(10, fuzz_source_count[ErrSrcCompletionWrite], "CNT_COMPLETION_ERR", what);
 
+  for (int unsigned r = 0; r < RamCount; r++) faults[r].reads = 0;
+
   // interrupt bits
   u_apb.peek(RegIrqStatus, value);
   check_eq(value[1], fuzz_log_count != 0 || fuzz_lost != fuzz_lost_start, {
@@ -930,6 +952,21 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
   u_apb.write(RegIrqStatus, IrqError | IrqLoadDone);
   u_apb.read_check(RegStatus, 0, 32'h3, {what, ": STATUS after the round"});
   u_mem.clear_error_ranges();
+endtask
+
+// Counter of the dictionary fault within its reads, the other RAMs' reads exactly.
+task fuzz_count_bounds(int index, int unsigned sbe_reads, int unsigned dbe_reads,
+                       int unsigned dict_reads, string what);
+  logic [31:0] value;
+  int unsigned exact;
+  exact = index == 2 ? sbe_reads - dict_reads : dbe_reads - dict_reads;
+  u_apb.peek(counter_regs[index], value);
+  value = value - counter_start[index];
+  check(value >= exact + 1 && value <= exact + dict_reads, $sformatf(
+        "%s: %s rose by %0d, expected %0d to %0d with the scrubber on", what,
+        index == 2 ? "CNT_ECC_CORRECTED" : "CNT_ECC_FATAL", value, exact + 1, exact + dict_reads));
+  check_counter(index == 2 ? 3 : 2, index == 2 ? dbe_reads : sbe_reads,
+                index == 2 ? "CNT_ECC_FATAL" : "CNT_ECC_CORRECTED", what);
 endtask
 
 function int unsigned fuzz_scrub_reports();

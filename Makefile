@@ -12,6 +12,7 @@ FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load l
 FULL_TESTS += pilot_address_checks
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
+LANES32_TESTS += fuzz-seed4
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.
 SEED_RUNS := random-seed2
 # The random fault test runs on two fixed seeds.

@@ -231,5 +231,33 @@ mutants-ci:
 mutants-eqy:
 	python3 dv/mutants/run.py --eqy-only
 
+# FORMAL
+# Every proof must end in PASS. A failed, undecided or timed-out proof fails the target, and
+# its log stays in build/formal/<proof>.
+FORMAL_DIR := build/formal
+FORMAL_PROOFS := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),formal-$(p))
+.PHONY: formal $(FORMAL_RUNS)
+
+formal:
+	@start=$$(date +%s); status=0; \
+	  $(MAKE) --no-print-directory -j$(FORMAL_JOBS) -k $(FORMAL_RUNS) || status=1; \
+	  for p in $(FORMAL_PROOFS); do \
+	    printf '%-10s %s\n' $$p "$$(cat $(FORMAL_DIR)/$$p.result 2>/dev/null || echo 'no result')"; \
+	  done; \
+	  echo "formal: exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
+
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/$*.result
+	@cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$* $*.sby \
+	  > ../../$(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	  status=$$(cat ../../$(FORMAL_DIR)/$*/status 2>/dev/null | head -n 1); \
+	  if [ $$rc = 0 ] && [ "$${status%% *}" = PASS ]; then echo PASS > ../../$(FORMAL_DIR)/$*.result; \
+	  else echo "FAIL (exit $$rc, status $${status:-none})" > ../../$(FORMAL_DIR)/$*.result; \
+	    grep -E 'failed assertion|summary|ERROR' ../../$(FORMAL_DIR)/$*.log | tail -n 8; exit 1; fi
+
 clean:
 	rm -rf build/tb build/lint build/elab

@@ -291,3 +291,80 @@ manager, which counts them, logs double-bit errors and decides job status:
   if the job goes on. The completion's ``err_src`` names the first error
   that counted (DICT_ECC, QSTORE_ECC or PILOT_ECC). A job killed after such
   an error also reports ECC_UNCORRECTABLE.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each
+harness puts one unit of the default build in an environment of free
+inputs, constrained only by the interface rules of this note, and the
+target fails unless every proof ends in PASS. A bounded proof (BMC) covers
+every input sequence from reset up to its depth. We chose each depth from
+cover statements in the harness, which name the step where the cases that
+matter are first reached. The same rules are checked in simulation by
+assertions at the end of the modules named.
+
+===========  ==========================  ===========  ====================================
+proof        module                      engine       what it proves
+===========  ==========================  ===========  ====================================
+secded       ``omp_secded_enc``,         SMT, 1 step  every data word with no flip decodes
+             ``omp_secded_dec``                       clean, every single flip of the 39-bit
+                                                      codeword is corrected and every double
+                                                      flip is flagged and not corrected
+completer    ``omp_completer``           k-induction  entries in CQ_TAIL order with the
+                                         (unbounded)  taken job's tag, ring index, phase and
+                                                      next sequence number, one entry per
+                                                      job, result writes of support + 1
+                                                      beats before the entry, and progress
+ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order
+             ``omp_job_fetch`` and                    with their own tags, the job at
+             ``omp_job_handoff``                      CQ_TAIL is always held somewhere and
+                                                      never twice, slot ownership, pilot
+                                                      buffer release, and progress
+dma_rd       ``omp_dma_rd`` with         BMC          read limits, routing and beat counts
+             ``omp_dma_split``
+===========  ==========================  ===========  ====================================
+
+The SECDED harness has no state, so one step covers every input.
+
+The completer harness offers the job at CQ_TAIL from the retire table or
+as a done record, never both, and answers writes with free ready and done
+timing. A result write must carry exactly support + 1 beats with ``last``
+on the final one, and an entry write one beat. For progress, a job ready
+at the tail is taken in the cycle the completer is idle, its first write
+request follows in the next cycle, and CQ_TAIL moves in the cycle of the
+entry write's done. A killed or failed job therefore completes two cycles
+after it reaches the tail plus the response time of its own entry write.
+The proof closes by k-induction at depth 12 with invariants that tie the
+harness to the completer's state and its beat FIFO.
+
+The ring-fetch harness models the DMA clients (four descriptor beats, then
+the done), a sequencer that accepts at most two jobs, gives each done in
+acceptance order only after the job's pilots were freed or the job was
+killed, and answers a kill at most once, and a completer that takes the
+job at CQ_TAIL as ``omp_completer`` does and holds it for a free time.
+Descriptors carry their ring index as the tag, and a free choice breaks
+one field, M, N, the dictionary ID or the threshold. Slots change state as
+the loader changes them, and a slot counts as written from the first cycle
+of a load in which no job holds it. The harness proves:
+
+- Ordering: the completer takes jobs only at CQ_TAIL, in ring order, each
+  with its own tag (zero after a failed descriptor read), and never one
+  that was not consumed.
+- Nothing lost or duplicated: once consumed, the job at CQ_TAIL is in a
+  place, the retire table, the done record or the completer, and no job is
+  in a place and the done record at once.
+- Slot ownership: a job offered to or running on the array never uses a
+  slot that a load has begun to write. The slot itself shows LOADING from
+  the accepted start on, as ``interface.rst`` requires, while the job
+  finishes on the old contents.
+- Pilot buffer: a done never finds the pilot buffer still held by its own
+  job without another reason to release it in that cycle.
+- Progress: a job ready at CQ_TAIL is taken in the cycle the completer is
+  free.
+
+An OK job is first taken by the completer at step 17, a killed running job
+at step 17, a second retired job at step 15, and a job is offered while
+its slot is LOADING at step 14, so depth 24 covers these with room for
+backpressure. Two jobs held by the sequencer at once were not reached
+within 24 steps, so interleavings that need them are left to simulation.

@@ -434,6 +434,11 @@ module omp_completer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       later_q |-> !write_result_q && !expire && !result_done && !entry_done);
 
+  // a job taken at the tail has its first write request out in the next cycle
+  a_take_starts_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_dead || take_rec |=> wr_req_valid_o);
+
   a_sequence_follows_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sequence_q != $past(
       sequence_q

@@ -515,6 +515,16 @@ module omp_dma_rd
     end
   end
 
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assert (reads_q <= reads_t'(MaxReads));
+      assert (load_reads_q <= load_reads_t'(MaxLoadBursts));
+      assert (!(burst_valid[ClientDesc] || burst_valid[ClientPilot]) || slot_free);
+    end
+  end
+`endif
+
   a_credit_balance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(credit_q) + int'(load_in_flight_q) + int'(load_ram_count_q) == LoadBufBeats);

@@ -338,6 +338,15 @@ module omp_job_mgr
       && (!qstore_ecc_valid_i || qstore_ecc_i.corrected || qstore_ecc_i.uncorrectable)
       && (!pilot_ecc_valid_i || pilot_ecc_i.corrected || pilot_ecc_i.uncorrectable));
 
+  // the job at CQ_TAIL, once consumed, is in a place, the retire table, the done record or
+  // the completer
+  a_tail_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sq_head != cq_tail) |-> dead_valid || (rec_valid && (rec.ring_idx == cq_tail[RingIdxW-1:0]))
+      || (u_ring_fetch.valid[0] && (u_ring_fetch.ring_idx_q[0] == cq_tail[RingIdxW-1:0]))
+      || (u_ring_fetch.valid[1] && (u_ring_fetch.ring_idx_q[1] == cq_tail[RingIdxW-1:0]))
+      || (u_completer.state_q != 3'd0));
+
   a_tail_not_past_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_tail != $past(
       cq_tail

@@ -606,6 +606,43 @@ module omp_ring_fetch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The sequencer frees the pilot buffer before the job's done unless the job was killed, so
+  // a done never finds the buffer still held by its own job with no other reason to let it
+  // go. The release on a done is kept for a sequencer that breaks this rule.
+  logic done_holds_buffer;
+
+  assign done_holds_buffer = buffer_busy && done_take && done_match[buffer_place]
+      && !retire[buffer_place]
+      && !(kill_ends && accepted[buffer_place] && (ring_idx_q[buffer_place] == kill_idx_q))
+      && !(pilot_free_i && buffer_handed);
+
+  // A job is held in at most one place of the fetch side: a place or the done record.
+  logic held_twice;
+
+  always_comb begin
+    held_twice = 1'b0;
+    for (int p = 0; p < Places; p++) begin
+      if (valid[p] && rec_valid && (rec_o.ring_idx == ring_idx_q[p])) begin
+        held_twice = 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assert (!done_holds_buffer);
+      assert (!held_twice);
+    end
+  end
+`endif
+
+  a_job_held_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_twice);
+
+  a_done_after_pilots_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_holds_buffer);
+
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i && !retire[offer_place_q] |=> job_valid_o

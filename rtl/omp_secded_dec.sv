@@ -43,4 +43,30 @@ module omp_secded_dec (
   assign corrected_o = |flip || check_hit;
   assign uncorrectable_o = syndrome != '0 && !corrected_o;
 
+  // ASSERTIONS
+  // The exhaustive check of single and double errors needs the written word, so it runs in
+  // the formal harness. Here a corrected word must re-encode to within one bit of the input.
+  // Formal runs leave this out, because in a unit harness it would pull RAM contents into
+  // the proof.
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  logic [6:0] recheck;
+
+  always_comb begin
+    recheck = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (data_o[i]) begin
+        recheck = recheck ^ DataColumn[i];
+      end
+    end
+  end
+
+  always_comb begin
+    a_flags_exclusive : assert (!(corrected_o && uncorrectable_o));
+    a_corrected_one_bit :
+    assert (uncorrectable_o || $countones({recheck, data_o} ^ code_i) == (corrected_o ? 1 : 0));
+  end
+`endif
+`endif
+
 endmodule

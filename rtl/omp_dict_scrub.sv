@@ -82,6 +82,16 @@ module omp_dict_scrub
   logic advance;
   logic row_last;
   logic report_double;
+  logic more_found;  // a flagged bank above the one taken
+
+  always_comb begin
+    more_found = 1'b0;
+    for (int b = 0; b < int'(Lanes); b++) begin
+      if (candidates[b] && (lane_t'(b) > found_bank)) begin
+        more_found = 1'b1;
+      end
+    end
+  end
 
   assign row_last = {1'b0, addr_q} == slot_extent_i[slot_q] - 1'b1;
 
@@ -168,8 +178,10 @@ module omp_dict_scrub
   end
 
   assign report_double = state_q == ScWait && rsp_valid_i && found && found_double;
+  // A row whose last flagged bank is a double-bit word is left at once, so that word is
+  // read once per pass, as CNT_ECC_FATAL counts one for every row read with it.
   assign advance = (state_q == ScWait && rsp_valid_i && !found)
-      || (report_double && found_bank == lane_t'(Lanes - 1))
+      || (report_double && !more_found)
       || (state_q == ScWrite && (stale_q || !slot_valid_i[slot_q]))
       || (state_q == ScWrite && req_grant_i && bank_q == lane_t'(Lanes - 1));
 

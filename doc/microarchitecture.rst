@@ -302,7 +302,11 @@ target fails unless every proof ends in PASS. A bounded proof (BMC) covers
 every input sequence from reset up to its depth. We chose each depth from
 cover statements in the harness, which name the step where the cases that
 matter are first reached. The same rules are checked in simulation by
-assertions at the end of the modules named.
+assertions at the end of the modules named. On two cores of a shared and
+busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
+154 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
+assertions that a proof checks inside a module sit under ``FORMAL``
+outside the simulation block, and RAM wrappers elaborate to their macros.
 
 ===========  ==========================  ===========  ====================================
 proof        module                      engine       what it proves
@@ -321,7 +325,7 @@ ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer i
              ``omp_job_handoff``                      CQ_TAIL is always held somewhere and
                                                       never twice, slot ownership, pilot
                                                       buffer release, and progress
-dma_rd       ``omp_dma_rd`` with         BMC          read limits, routing and beat counts
+dma_rd       ``omp_dma_rd`` with         BMC, 14      read limits, routing and beat counts
              ``omp_dma_split``
 ===========  ==========================  ===========  ====================================
 
@@ -359,12 +363,44 @@ of a load in which no job holds it. The harness proves:
   the accepted start on, as ``interface.rst`` requires, while the job
   finishes on the old contents.
 - Pilot buffer: a done never finds the pilot buffer still held by its own
-  job without another reason to release it in that cycle.
-- Progress: a job ready at CQ_TAIL is taken in the cycle the completer is
-  free.
+  job without another reason to release it in that cycle
+  (``done_holds_buffer`` in ``omp_ring_fetch``). Without the sequencer's
+  rule that a done follows its job's ``pilot_free`` or a kill, the same
+  proof fails at step 15, so the rule is what the release on a done
+  guards against.
+- Progress: a killed or failed place retires in the cycle its last read
+  response arrives and is in the retire table in the next, and a job ready
+  at CQ_TAIL is taken in the cycle the completer is free. With the
+  completer proof this bounds a killed or failed job at the tail to two
+  cycles from its last AXI response to its entry write request.
 
 An OK job is first taken by the completer at step 17, a killed running job
 at step 17, a second retired job at step 15, and a job is offered while
 its slot is LOADING at step 14, so depth 24 covers these with room for
 backpressure. Two jobs held by the sequencer at once were not reached
 within 24 steps, so interleavings that need them are left to simulation.
+
+The DMA harness answers AR with free ready and R with beats of a free
+client ID that has a burst outstanding, oldest burst of that ID first,
+with ``last`` on its final beat, so IDs interleave freely. Clients keep a
+request stable until it is taken. A descriptor read is four beats on a
+64-byte boundary, a pilot read at most M_MAX / 4 beats and a load request
+at most two full bursts. R data carries its ID in its low bits. The proof
+shows:
+
+- At most 8 bursts are outstanding on the bus, at most 2 of them loads,
+  at most one descriptor burst and two pilot bursts, and a descriptor or
+  pilot burst waiting for AR always finds a free read place.
+- Every beat a client receives lies inside its request, the last one is
+  marked, the done comes only after all of them, and a client never gets
+  more beats than R brought for its ID, so no beat is lost, duplicated or
+  given to another client. Descriptor and pilot beats carry their own ID.
+
+Load credit is used up at step 6, two load bursts are outstanding beside a
+descriptor and a pilot burst at step 9, and a load request of more than
+one beat is done at step 13, so depth 14 reaches these. A load buffer
+that fills with 128 beats needs over 128 steps and is left to simulation,
+as are requests longer than two bursts. The load buffer RAM elaborates
+to its register-file macro, which the proof treats as a black box with
+free read data, so load beat data is not covered.
+

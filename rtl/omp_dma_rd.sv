@@ -502,6 +502,17 @@ module omp_dma_rd
   end
 
   // ASSERTIONS
+  // Formal tools read this file with SYNTHESIS defined, so their checks stand apart.
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assert (reads_q <= reads_t'(MaxReads));
+      assert (load_reads_q <= load_reads_t'(MaxLoadBursts));
+      assert (!(burst_valid[ClientDesc] || burst_valid[ClientPilot]) || slot_free);
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
   // load beats reserved at AR issue and not yet in the buffer
   credit_t load_in_flight_q;
@@ -514,16 +525,6 @@ module omp_dma_rd
           + (grant_load ? credit_t'(burst_len[ClientLoad]) + 1'b1 : '0);
     end
   end
-
-`ifdef FORMAL
-  always_comb begin
-    if (rst_ni) begin
-      assert (reads_q <= reads_t'(MaxReads));
-      assert (load_reads_q <= load_reads_t'(MaxLoadBursts));
-      assert (!(burst_valid[ClientDesc] || burst_valid[ClientPilot]) || slot_free);
-    end
-  end
-`endif
 
   a_credit_balance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -604,20 +604,17 @@ module omp_ring_fetch
   assign kill_ring_idx_o = kill_idx_q;
   assign rec_valid_o = rec_valid;
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
+  // ASSERTION TERMS
   // The sequencer frees the pilot buffer before the job's done unless the job was killed, so
   // a done never finds the buffer still held by its own job with no other reason to let it
   // go. The release on a done is kept for a sequencer that breaks this rule.
   logic done_holds_buffer;
+  logic held_twice;  // a job in a place and in the done record at once
 
   assign done_holds_buffer = buffer_busy && done_take && done_match[buffer_place]
       && !retire[buffer_place]
       && !(kill_ends && accepted[buffer_place] && (ring_idx_q[buffer_place] == kill_idx_q))
       && !(pilot_free_i && buffer_handed);
-
-  // A job is held in at most one place of the fetch side: a place or the done record.
-  logic held_twice;
 
   always_comb begin
     held_twice = 1'b0;
@@ -628,6 +625,8 @@ module omp_ring_fetch
     end
   end
 
+  // ASSERTIONS
+  // Formal tools read this file with SYNTHESIS defined, so their checks stand apart.
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
@@ -637,6 +636,7 @@ module omp_ring_fetch
   end
 `endif
 
+`ifndef SYNTHESIS
   a_job_held_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !held_twice);
 

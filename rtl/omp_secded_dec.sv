@@ -46,10 +46,7 @@ module omp_secded_dec (
   // ASSERTIONS
   // The exhaustive check of single and double errors needs the written word, so it runs in
   // the formal harness. Here a corrected word must re-encode to within one bit of the input.
-  // Formal runs leave this out, because in a unit harness it would pull RAM contents into
-  // the proof.
 `ifndef SYNTHESIS
-`ifndef FORMAL
   logic [6:0] recheck;
 
   always_comb begin
@@ -66,7 +63,6 @@ module omp_secded_dec (
     a_corrected_one_bit :
     assert (uncorrectable_o || $countones({recheck, data_o} ^ code_i) == (corrected_o ? 1 : 0));
   end
-`endif
 `endif
 
 endmodule

@@ -486,6 +486,34 @@ module omp_ring_fetch_formal
     end
   end
 
+  // A killed or failed job is in the retire table in the cycle after its last read
+  // response, because a place retires in the cycle its reads go quiet.
+  logic         [Places-1:0] retired_q;
+  reorder_idx_t [Places-1:0] retired_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q     <= '0;
+      retired_idx_q <= '0;
+    end else begin
+      for (int p = 0; p < Places; p++) begin
+        retired_q[p]     <= u_ring_fetch.retire[p];
+        retired_idx_q[p] <= u_ring_fetch.ring_idx_q[p][ReorderW-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int p = 0; p < Places; p++) begin
+        assert (!(u_ring_fetch.kill_now[p] != KillNone && u_ring_fetch.reads_quiet[p])
+            || u_ring_fetch.retire[p]);
+        assert (!retired_q[p] || u_ring_fetch.u_job_handoff.dead_valid_q[retired_idx_q[p]]
+            || (dead_pop && cq_tail_q[ReorderW-1:0] == retired_idx_q[p]));
+      end
+    end
+  end
+
   // REACH
   // The depth of the proof is chosen from the steps these need.
   always_comb begin

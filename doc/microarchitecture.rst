@@ -301,8 +301,7 @@ inputs, constrained only by the interface rules of this note, and the
 target fails unless every proof ends in PASS. A bounded proof (BMC) covers
 every input sequence from reset up to its depth. We chose each depth from
 cover statements in the harness, which name the step where the cases that
-matter are first reached. The same rules are checked in simulation by
-assertions at the end of the modules named. On two cores of a shared and
+matter are first reached. On two cores of a shared and
 busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
 154 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
 assertions that a proof checks inside a module sit under ``FORMAL``
@@ -331,14 +330,26 @@ dma_rd       ``omp_dma_rd`` with         BMC, 14      read limits, routing and b
 
 The SECDED harness has no state, so one step covers every input.
 
+The rules that can be stated inside a module also run in simulation as
+assertions at the end of that module: ``a_done_after_pilots_freed`` and
+``a_job_held_once`` (``omp_ring_fetch``), ``a_tail_job_held``
+(``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``
+and ``a_take_starts_write`` (``omp_completer``), ``a_write_slot_free``
+(``omp_dict_loader``), ``a_reads_limit``, ``a_load_reads_limit``,
+``a_job_read_finds_slot`` and ``a_beat_in_request`` (``omp_dma_rd``), and
+``a_flags_exclusive`` and ``a_corrected_one_bit`` (``omp_secded_dec``).
+Rules that need the harness's view of the environment, such as tags and
+beats per ID, are checked in simulation by the testbench scoreboard.
+
 The completer harness offers the job at CQ_TAIL from the retire table or
 as a done record, never both, and answers writes with free ready and done
 timing. A result write must carry exactly support + 1 beats with ``last``
 on the final one, and an entry write one beat. For progress, a job ready
 at the tail is taken in the cycle the completer is idle, its first write
 request follows in the next cycle, and CQ_TAIL moves in the cycle of the
-entry write's done. A killed or failed job therefore completes two cycles
-after it reaches the tail plus the response time of its own entry write.
+entry write's done. The entry write request of a killed or failed job
+thus follows one cycle after the job is taken, and the rest is the
+response time of the write itself.
 The proof closes by k-induction at depth 12 with invariants that tie the
 harness to the completer's state and its beat FIFO.
 
@@ -366,8 +377,7 @@ of a load in which no job holds it. The harness proves:
   job without another reason to release it in that cycle
   (``done_holds_buffer`` in ``omp_ring_fetch``). Without the sequencer's
   rule that a done follows its job's ``pilot_free`` or a kill, the same
-  proof fails at step 15, so the rule is what the release on a done
-  guards against.
+  proof fails at step 15, which shows that the check is not vacuous.
 - Progress: a killed or failed place retires in the cycle its last read
   response arrives and is in the retire table in the next, and a job ready
   at CQ_TAIL is taken in the cycle the completer is free. With the

@@ -180,29 +180,63 @@ from flops, already aligned with the op. Lanes that take no part in an
 operation are given zero operands. For every lane the product is
 ``p = (conj_a ? conj(a) : a) * b``, exact, 37 bits a component.
 
-==================  ==================================================kind                effect
-==================  ==================================================``LaneMul``         ``prod_o`` carries p in cycle t + ``LaneMulLatency``.
+==================  ==================================================
+kind                effect
+==================  ==================================================
+``LaneMul``         ``prod_o`` carries p in cycle t + ``LaneMulLatency``.
 ``LaneMac``         acc = (first ? 0 : acc) + p. ``acc_o`` shows the new
                     value from cycle t + ``LaneAccLatency``. p also appears
-                    on ``prod_o``.
+                    on ``prod_o``. A MAC with ``last`` ends a search pass:
+                    the lane then holds c = sat(rhu(acc, shift), 18) per
+                    component, with this op's ``shift``.
 ``LaneDot``         S = sum of p over all lanes. A fold accumulator takes S
                     on ``first`` and adds S otherwise. On ``last`` the fold
                     sum leaves on ``sum_o`` with the op's ``tag`` in cycle
                     t + ``TreeLatency``.
-``LaneSquare``      Uses each accumulator after every MAC issued before it.
-                    c = sat(rhu(acc, shift), 18) per component, and
+``LaneSquare``      Squares the c of the latest MAC with ``last`` issued
+                    in cycle t - ``LaneAccLatency`` - 1 or earlier:
                     mag = c.re^2 + c.im^2. Lanes with ``lane_mask`` set are
-                    candidates with atom index ``atom`` + l.
+                    candidates with atom index ``atom`` + l. The op's own
+                    operands and ``shift`` are not used.
 ``LaneDotSearch``   A DOT whose fold sum on ``last`` is rounded and squared
                     as above, as one candidate with index ``atom`` unless
                     ``atom_masked``.
 ==================  ==================================================
+
 Within one search the candidates arrive in increasing atom order. The
 winner of a SQUARE is the largest magnitude with the lowest index on a
 tie. A candidate replaces the running best only when it is strictly
 larger. ``new_search`` clears the running best before the op is applied,
 and ``end_search`` reports it in cycle t + ``SearchLatency``:
 ``best_found`` is low when no candidate was seen.
+
+Correlation square
+------------------
+
+Each lane squares its rounded correlation on its own four multipliers,
+so the array has no squarer per lane. A SQUARE loads c into both operand
+registers of the lane and multiplies with ``conj_a`` set. The real part
+of conj(c) * c is c.re^2 + c.im^2, and the imaginary part is zero. The
+product register then feeds the argmax tree, ``LaneMulLatency`` cycles
+after the SQUARE. With 18-bit components the largest magnitude is 2^35,
+at c = (-2^17, -2^17), which the 37-bit product and the 36-bit magnitude
+hold exactly.
+
+The lane copies the accumulator of a pass, shifted, into a hold register
+one cycle after the pass's last MAC has written it, so the next pass's
+first MAC can clear the accumulator at once. Rounding and saturation
+happen on the way into the operand registers. A SQUARE issued in cycle t
+therefore sees the hold of a MAC with ``last`` from cycle t - 4
+(``LaneAccLatency`` + 1) or earlier, and a later pass's hold replaces it.
+
+The sequencer issues each SQUARE exactly four slots after the last MAC of
+its pass. The next pass's first rows take the slots in between, and the
+SQUARE takes the one slot of each pass without a dictionary row, so a
+pass of M rows still costs M + 1 cycles. In a pass shorter than four rows
+the SQUAREs of earlier passes fall among its rows. After the last full
+group of a search three slots stay empty ahead of its SQUARE, and the
+packed group, if any, starts after it. The single squarer at the adder
+tree output still serves DOT_SEARCH.
 
 LS unit operations
 ------------------

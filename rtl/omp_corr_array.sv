@@ -1,4 +1,4 @@
-// Correlation array: complex MAC lanes, adder tree, squarers and the running argmax.
+// Correlation array: complex MAC lanes, adder tree, tree-output squarer and the running argmax.
 module omp_corr_array
   import omp_pkg::*;
 #(
@@ -29,7 +29,7 @@ module omp_corr_array
 
   // Both candidate paths meet the running compare in the cycle before the report.
   localparam int unsigned CompareStage = SearchLatency - 1;
-  localparam int unsigned LaneSquareLatency = LaneMulLatency + 3;  // op to lane magnitude
+  localparam int unsigned LaneSquareLatency = LaneMulLatency;  // op to lane magnitude
   localparam int unsigned ArgmaxLatency = CompareStage - LaneSquareLatency;
   localparam int unsigned DotSquareLatency = TreeLatency + 3;  // op to dot magnitude
   localparam int unsigned DotPad = CompareStage - DotSquareLatency;
@@ -132,6 +132,7 @@ module omp_corr_array
         .conj_i      (op_i.conj_a),
         .mac_i       (is_mac),
         .first_i     (op_i.first),
+        .pass_end_i  (op_i.last),
         .square_i    (is_square),
         .shift_i     (op_i.shift),
         .mask_i      (lane_mask_i[l]),
@@ -371,6 +372,29 @@ module omp_corr_array
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dot_cand_valid == search_q[CompareStage].dot_search_last)
   else $error("dot search magnitude misaligned with its op");
+
+  // a SQUARE finds a correlation held from the last MAC of a pass, SquareGap or more cycles back
+  localparam int unsigned SquareGap = LaneAccLatency + 1;
+  logic                 pass_end_op;
+  logic                 held_now;
+  logic                 held_open_q;
+  logic [SquareGap-1:0] pass_end_history_q;
+
+  assign pass_end_op = is_mac && op_i.last;
+  assign held_now    = pass_end_history_q[SquareGap-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_end_history_q <= '0;
+      held_open_q        <= 1'b0;
+    end else begin
+      pass_end_history_q <= {pass_end_history_q[SquareGap-2:0], pass_end_op};
+      held_open_q        <= (held_open_q || held_now) && !is_square;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_square |-> held_open_q || held_now)
+  else $error("SQUARE without a correlation held since its pass ended");
 
   // fold protocol
   logic fold_open_q;

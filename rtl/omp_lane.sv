@@ -1,4 +1,4 @@
-// One complex MAC lane with its accumulator and correlation squarer.
+// One complex MAC lane with its accumulator and the correlation it squares on its own multipliers.
 module omp_lane
   import omp_pkg::*;
 (
@@ -9,6 +9,7 @@ module omp_lane
     input  logic                    conj_i,
     input  logic                    mac_i,
     input  logic                    first_i,
+    input  logic                    pass_end_i,
     input  logic                    square_i,
     input  logic       [ShiftW-1:0] shift_i,
     input  logic                    mask_i,
@@ -22,20 +23,41 @@ module omp_lane
   localparam logic signed [ScaledW-1:0] CorrMax = ScaledW'((1 << (OpW - 1)) - 1);
   localparam logic signed [ScaledW-1:0] CorrMin = -ScaledW'(1 << (OpW - 1));
 
+  // ROUND AND SATURATE
+  function automatic logic signed [OpW-1:0] round_sat(logic signed [ScaledW-1:0] scaled);
+    logic signed [ScaledW-1:0] rounded;
+    rounded = (scaled >>> 1) + ScaledW'($signed({1'b0, scaled[0]}));
+    if (rounded > CorrMax) begin
+      return OpW'(CorrMax);
+    end else if (rounded < CorrMin) begin
+      return OpW'(CorrMin);
+    end
+    return OpW'(rounded);
+  endfunction
+
   // OPERAND REGISTER
-  cplx_op_t              a_q;
-  cplx_op_t              b_q;
-  logic                  conj_q;
-  logic                  first_q;
-  logic     [ShiftW-1:0] shift_q;
-  logic                  mask_q;
-  logic                  mac_q;
-  logic                  square_q;
+  // A square loads the rounded correlation as both operands and multiplies by the conjugate,
+  // so the real part of the product is c.re^2 + c.im^2 and the imaginary part is zero.
+  logic signed [ScaledW-1:0] scaled_re_q;
+  logic signed [ScaledW-1:0] scaled_im_q;
+  cplx_op_t                  corr;
+  cplx_op_t                  a_q;
+  cplx_op_t                  b_q;
+  logic                      conj_q;
+  logic                      first_q;
+  logic        [ ShiftW-1:0] shift_q;
+  logic                      mask_q;
+  logic                      mac_q;
+  logic                      pass_end_q;
+  logic                      square_q;
+
+  assign corr.re = round_sat(scaled_re_q);
+  assign corr.im = round_sat(scaled_im_q);
 
   always_ff @(posedge clk_i) begin
-    a_q     <= a_i;
-    b_q     <= b_i;
-    conj_q  <= conj_i;
+    a_q     <= square_i ? corr : a_i;
+    b_q     <= square_i ? corr : b_i;
+    conj_q  <= square_i || conj_i;
     first_q <= first_i;
     shift_q <= shift_i;
     mask_q  <= mask_i;
@@ -43,11 +65,13 @@ module omp_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mac_q    <= 1'b0;
-      square_q <= 1'b0;
+      mac_q      <= 1'b0;
+      pass_end_q <= 1'b0;
+      square_q   <= 1'b0;
     end else begin
-      mac_q    <= mac_i;
-      square_q <= square_i;
+      mac_q      <= mac_i;
+      pass_end_q <= mac_i && pass_end_i;
+      square_q   <= square_i;
     end
   end
 
@@ -64,9 +88,9 @@ module omp_lane
   cplx_prod_t               prod_q;
   logic                     mac_2q;
   logic                     first_2q;
-  logic                     square_2q;
+  logic                     pass_end_2q;
   logic        [ShiftW-1:0] shift_2q;
-  logic                     mask_2q;
+  logic                     cand_q;
 
   assign a_im_for_re = conj_q ? a_q.im : ~a_q.im;
   assign a_im_for_im = conj_q ? ~a_q.im : a_q.im;
@@ -81,16 +105,17 @@ module omp_lane
     prod_q.im <= prod_im_d;
     first_2q  <= first_q;
     shift_2q  <= shift_q;
-    mask_2q   <= mask_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mac_2q    <= 1'b0;
-      square_2q <= 1'b0;
+      mac_2q      <= 1'b0;
+      pass_end_2q <= 1'b0;
+      cand_q      <= 1'b0;
     end else begin
-      mac_2q    <= mac_q;
-      square_2q <= square_q;
+      mac_2q      <= mac_q;
+      pass_end_2q <= pass_end_q;
+      cand_q      <= square_q && mask_q;
     end
   end
 
@@ -104,81 +129,26 @@ module omp_lane
     end
   end
 
-  // CORRELATION SHIFT
-  // The square op reads the accumulator one cycle after the last MAC ahead of it has
-  // written it. The shift keeps one fraction bit for the round-half-up step below.
-  logic signed [ScaledW-1:0] scaled_re_q;
-  logic signed [ScaledW-1:0] scaled_im_q;
-  logic                      square_3q;
-  logic                      mask_3q;
+  // CORRELATION HOLD
+  // The pass's final accumulator is shifted into the hold one cycle after its last MAC has
+  // written it, before the next pass's first MAC overwrites it. The shift keeps one fraction
+  // bit for the round-half-up step at the operand register.
+  logic              pass_end_3q;
+  logic [ShiftW-1:0] shift_3q;
 
   always_ff @(posedge clk_i) begin
-    if (square_2q) begin
-      scaled_re_q <= $signed({acc_q.re, 1'b0}) >>> shift_2q;
-      scaled_im_q <= $signed({acc_q.im, 1'b0}) >>> shift_2q;
-    end
-    mask_3q <= mask_2q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      square_3q <= 1'b0;
-    end else begin
-      square_3q <= square_2q;
-    end
-  end
-
-  // ROUND AND SATURATE
-  function automatic logic signed [OpW-1:0] round_sat(logic signed [ScaledW-1:0] scaled);
-    logic signed [ScaledW-1:0] rounded;
-    rounded = (scaled >>> 1) + ScaledW'($signed({1'b0, scaled[0]}));
-    if (rounded > CorrMax) begin
-      return OpW'(CorrMax);
-    end else if (rounded < CorrMin) begin
-      return OpW'(CorrMin);
-    end
-    return OpW'(rounded);
-  endfunction
-
-  logic signed [OpW-1:0] corr_re_q;
-  logic signed [OpW-1:0] corr_im_q;
-  logic                  square_4q;
-  logic                  mask_4q;
-
-  always_ff @(posedge clk_i) begin
-    if (square_3q) begin
-      corr_re_q <= round_sat(scaled_re_q);
-      corr_im_q <= round_sat(scaled_im_q);
-    end
-    mask_4q <= mask_3q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      square_4q <= 1'b0;
-    end else begin
-      square_4q <= square_3q;
-    end
-  end
-
-  // MAGNITUDE
-  logic [MagW-1:0] mag_d;
-  logic [MagW-1:0] mag_q;
-  logic            cand_q;
-
-  assign mag_d = MagW'(corr_re_q * corr_re_q) + MagW'(corr_im_q * corr_im_q);
-
-  always_ff @(posedge clk_i) begin
-    if (square_4q) begin
-      mag_q <= mag_d;
+    shift_3q <= shift_2q;
+    if (pass_end_3q) begin
+      scaled_re_q <= $signed({acc_q.re, 1'b0}) >>> shift_3q;
+      scaled_im_q <= $signed({acc_q.im, 1'b0}) >>> shift_3q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q <= 1'b0;
+      pass_end_3q <= 1'b0;
     end else begin
-      cand_q <= square_4q && mask_4q;
+      pass_end_3q <= pass_end_2q;
     end
   end
 
@@ -186,6 +156,20 @@ module omp_lane
   assign prod_o       = prod_q;
   assign acc_o        = acc_q;
   assign cand_valid_o = cand_q;
-  assign cand_mag_o   = mag_q;
+  assign cand_mag_o   = MagW'(prod_q.re);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (MagW >= 2 * OpW && ProdW >= 2 * OpW + 1)
+    else $fatal(1, "product or magnitude too narrow for a saturated correlation squared");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_q |-> !prod_q.re[ProdW-1])
+  else $error("negative squared magnitude");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_q |-> prod_q.im == '0)
+  else $error("square of the correlation with a nonzero imaginary part");
+`endif
 
 endmodule

@@ -72,6 +72,8 @@ module omp_seq
   time_t                                 step_q;
   time_t                                 wait_q;
   logic                                  packed_q;
+  logic                                  square_now;
+  logic            [           GroupW:0] square_group_q;
   logic                                  verdict_open_q;
   logic                                  verdict_e0_q;
   logic                                  pivot_wait_q;
@@ -227,6 +229,8 @@ module omp_seq
       .step_o           (step_q),
       .wait_o           (wait_q),
       .packed_o         (packed_q),
+      .square_now_o     (square_now),
+      .square_group_o   (square_group_q),
       .verdict_open_o   (verdict_open_q),
       .verdict_e0_o     (verdict_e0_q),
       .pivot_wait_o     (pivot_wait_q),
@@ -271,6 +275,8 @@ module omp_seq
       .step_i        (step_q),
       .wait_i        (wait_q),
       .packed_i      (packed_q),
+      .square_now_i  (square_now),
+      .square_group_i(square_group_q),
       .verdict_open_i(verdict_open_q),
       .m_i           (job_q.m),
       .support_i     (support_q),

@@ -46,6 +46,8 @@ module omp_seq_fsm
     output omp_seq_time_t                       step_o,
     output omp_seq_time_t                       wait_o,
     output logic                                packed_o,
+    output logic                                square_now_o,       // SQUARE of a pass is due
+    output logic            [         GroupW:0] square_group_o,
     output logic                                verdict_open_o,
     output logic                                verdict_e0_o,
     output logic                                pivot_wait_o,
@@ -80,6 +82,10 @@ module omp_seq_fsm
 
   localparam int unsigned DrainCycles = 32;  // slot pipe, tree and search latencies
   localparam int unsigned C2Delay = 8;  // reorth DOT inject to first MAC that uses it
+  // The lane holds a pass's correlation one cycle after the pass's last MAC has written its
+  // accumulator, and squares it in the operand cycle of the SQUARE that follows this many slots
+  // later. The next pass's first rows fill the slots between.
+  localparam int unsigned SquareGap = LaneAccLatency + 1;
 
   typedef omp_seq_time_t time_t;
 
@@ -92,6 +98,8 @@ module omp_seq_fsm
   time_t step_q, step_d;
   time_t wait_q, wait_d;
   logic packed_q, packed_d;  // search is in the packed group
+  logic [SquareGap-1:0] pass_end_q, pass_end_d;  // passes ended 1 .. SquareGap slots back
+  logic [GroupW:0] square_group_q, square_group_d;  // next group to square
 
   logic [KW-1:0] support_q, support_d;
   logic [AtomW-1:0] atom_q, atom_d;
@@ -119,6 +127,8 @@ module omp_seq_fsm
   assign step_o         = step_q;
   assign wait_o         = wait_q;
   assign packed_o       = packed_q;
+  assign square_now_o   = pass_end_q[SquareGap-1];
+  assign square_group_o = square_group_q;
   assign verdict_open_o = verdict_open_q;
   assign verdict_e0_o   = verdict_e0_q;
   assign pivot_wait_o   = pivot_wait_q;
@@ -186,6 +196,8 @@ module omp_seq_fsm
     step_d         = step_q;
     wait_d         = (wait_q != '0) ? wait_q - 1'b1 : '0;
     packed_d       = packed_q;
+    pass_end_d     = {pass_end_q[SquareGap-2:0], 1'b0};
+    square_group_d = (state_q == SeqSearch) ? square_group_q : '0;
     support_d      = support_q;
     atom_d         = atom_q;
     iter_d         = iter_q;
@@ -263,20 +275,25 @@ module omp_seq_fsm
         end
       end
 
+      // a due SQUARE takes its slot ahead of the next row
       SeqSearch: begin
         if (wait_q == '0) begin
           if (!packed_q) begin
-            if (cnt_a_q != (RowW + 1)'(job_q.m)) begin
-              cnt_a_d = cnt_a_q + 1'b1;
-            end else begin
-              cnt_a_d = '0;
-              cnt_b_d = cnt_b_q + 1'b1;
-              if (cnt_b_q == (AtomW + 1)'(groups_q - 1'b1)) begin
+            if (square_now_o) begin
+              square_group_d = square_group_q + 1'b1;
+              if (square_group_q == groups_q - 1'b1) begin
                 cnt_b_d  = '0;
                 packed_d = 1'b1;
                 if (rest_q == '0) begin
                   state_d = SeqSearchWait;
                 end
+              end
+            end else if (cnt_b_q != (AtomW + 1)'(groups_q)) begin
+              cnt_a_d = cnt_a_q + 1'b1;
+              if (cnt_a_q == (RowW + 1)'(job_q.m - 1'b1)) begin
+                cnt_a_d       = '0;
+                cnt_b_d       = cnt_b_q + 1'b1;
+                pass_end_d[0] = 1'b1;
               end
             end
           end else begin
@@ -484,6 +501,7 @@ module omp_seq_fsm
       ecc_spec_d     = 1'b0;
       if (verdict_stop_i || ecc_q || ecc_hit_i) begin
         squash_o      = 1'b1;
+        pass_end_d    = '0;
         state_d       = SeqFinish;
         stop_d        = verdict_reason_i;
         fin_support_d = verdict_support_i;
@@ -508,6 +526,7 @@ module omp_seq_fsm
     // not yet moved are released at once.
     if (kill_array_o) begin
       squash_o       = 1'b1;
+      pass_end_d     = '0;
       bs_req_o       = 1'b0;
       push_o         = 1'b0;
       push_entry_o   = '0;
@@ -535,6 +554,8 @@ module omp_seq_fsm
       step_q         <= '0;
       wait_q         <= '0;
       packed_q       <= 1'b0;
+      pass_end_q     <= '0;
+      square_group_q <= '0;
       support_q      <= '0;
       atom_q         <= '0;
       iter_q         <= '0;
@@ -561,6 +582,8 @@ module omp_seq_fsm
       step_q         <= step_d;
       wait_q         <= wait_d;
       packed_q       <= packed_d;
+      pass_end_q     <= pass_end_d;
+      square_group_q <= square_group_d;
       support_q      <= support_d;
       atom_q         <= atom_d;
       iter_q         <= iter_d;

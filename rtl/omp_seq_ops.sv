@@ -13,6 +13,8 @@ module omp_seq_ops
     input  omp_seq_time_t                      step_i,
     input  omp_seq_time_t                      wait_i,
     input  logic                               packed_i,
+    input  logic                               square_now_i,    // SQUARE of a pass is due
+    input  logic           [         GroupW:0] square_group_i,
     input  logic                               verdict_open_i,
     input  logic           [           MW-1:0] m_i,
     input  logic           [           KW-1:0] support_i,
@@ -94,9 +96,22 @@ module omp_seq_ops
       SeqSearch: begin
         if (wait_i == '0) begin
           if (!packed_i) begin
-            if (cnt_a_i != (RowW + 1)'(m_i)) begin
-              // one dictionary row for LANES atoms
-              inj_o = lane_slot(LaneMac, 1'b1, cnt_a_i == '0, 1'b0, OrthADict, OrthBRbRow, '0);
+            if (square_now_i) begin
+              inj_o = lane_slot(LaneSquare, 1'b0, 1'b0, 1'b0, OrthANone, OrthBNone, '0);
+              inj_o.op.atom = AtomW'(32'(square_group_i) << LaneW);
+              inj_o.op.new_search = square_group_i == '0;
+              inj_o.op.end_search = square_group_i == groups_i - 1'b1 && rest_i == '0;
+            end else if (cnt_b_i != (AtomW + 1)'(groups_i)) begin
+              // one dictionary row for LANES atoms, the last row ends the pass
+              inj_o = lane_slot(
+                LaneMac,
+                1'b1,
+                cnt_a_i == '0,
+                cnt_a_i == (RowW + 1)'(m_i - 1'b1),
+                OrthADict,
+                OrthBRbRow,
+                '0
+              );
               inj_o.dict_rd = 1'b1;
               inj_o.dict_kind = DictRdRow;
               inj_o.dict_row = RowW'(cnt_a_i);
@@ -104,11 +119,6 @@ module omp_seq_ops
               inj_o.spec = verdict_open_i;
               inj_o.row_sel = 1'b1;
               inj_o.row = RowW'(cnt_a_i);
-            end else begin
-              inj_o = lane_slot(LaneSquare, 1'b0, 1'b0, 1'b0, OrthANone, OrthBNone, '0);
-              inj_o.op.atom = AtomW'(32'(cnt_b_i) << LaneW);
-              inj_o.op.new_search = cnt_b_i == '0;
-              inj_o.op.end_search = cnt_b_i == (AtomW + 1)'(groups_i - 1'b1) && rest_i == '0;
             end
           end else begin
             // packed group, one column a fold through the tree

@@ -11,6 +11,9 @@ module omp_corr_array_tb;
   localparam longint OpMax = (64'sd1 <<< (OpW - 1)) - 1;
   localparam longint OpMin = -(64'sd1 <<< (OpW - 1));
 
+  // A SQUARE sees the correlation of a pass from this many cycles after the pass's last MAC.
+  localparam int unsigned SquareGap = LaneAccLatency + 1;
+
   // DUT
   logic                     clk;
   logic                     rst_n;
@@ -141,10 +144,19 @@ module omp_corr_array_tb;
     return cr * cr + ci * ci;
   endfunction
 
+  // correlation magnitudes held at the end of a pass, stamped with its last MAC
+  class hold_c;
+    int     cycle;
+    longint mag   [Lanes];
+    bit     def   [Lanes];
+  endclass
+
   // REFERENCE STATE
-  longint acc_re    [Lanes];
-  longint acc_im    [Lanes];
-  bit     acc_def   [Lanes];
+  hold_c  hold_q                                         [    $];
+  hold_c  hold_seen;  // the newest hold a SQUARE can see
+  longint acc_re                                         [Lanes];
+  longint acc_im                                         [Lanes];
+  bit     acc_def                                        [Lanes];
   longint fold_re;
   longint fold_im;
   bit     fold_open;
@@ -188,6 +200,8 @@ module omp_corr_array_tb;
       acc_re[l]  = 0;
       acc_im[l]  = 0;
     end
+    hold_q.delete();
+    hold_seen = null;
     fold_open = 1'b0;
     fold_re   = 0;
     fold_im   = 0;
@@ -222,6 +236,10 @@ module omp_corr_array_tb;
     int        slot;
 
     mac = 1'b0;
+    while (hold_q.size() != 0 && hold_q[0].cycle + int'(SquareGap) <= now) begin
+      hold_seen = hold_q.pop_front();
+    end
+
     if (it.valid) begin
       for (int l = 0; l < Lanes; l++) begin
         p[l] = cmul(it.a[l], it.b[l], it.op.conj_a);
@@ -249,6 +267,15 @@ module omp_corr_array_tb;
                 acc_re[l] = wrap(acc_re[l] + p[l].re, AccW);
                 acc_im[l] = wrap(acc_im[l] + p[l].im, AccW);
               end
+            end
+            if (it.op.last) begin
+              hold_c h = new;
+              h.cycle = now;
+              for (int l = 0; l < Lanes; l++) begin
+                h.mag[l] = corr_mag(acc_re[l], acc_im[l], 32'(it.op.shift));
+                h.def[l] = acc_def[l];
+              end
+              hold_q.push_back(h);
             end
           end
         end
@@ -293,14 +320,20 @@ module omp_corr_array_tb;
           pass_seen = 1'b0;
           pass_idx  = 0;
           pass_val  = 0;
+          if (hold_seen == null) begin
+            $display("TB ERROR cycle %0d: square without a pass ended %0d cycles before", now,
+                     SquareGap);
+            failed++;
+            hold_seen = new;
+          end
           for (int l = 0; l < Lanes; l++) begin
             if (it.mask[l]) begin
               longint m;
-              if (!acc_def[l]) begin
+              if (!hold_seen.def[l]) begin
                 $display("TB ERROR cycle %0d: square of an unset accumulator", now);
                 failed++;
               end
-              m = corr_mag(acc_re[l], acc_im[l], 32'(it.op.shift));
+              m = hold_seen.mag[l];
               if (!pass_seen || m > pass_val) begin
                 pass_seen = 1'b1;
                 pass_idx  = l;
@@ -553,18 +586,6 @@ module omp_corr_array_tb;
     end
   endtask
 
-  task automatic push_square(ref item_t q[$], input int unsigned atom, int unsigned shift,
-                             logic [Lanes-1:0] mask, bit new_search, bit end_search);
-    item_t it;
-    it               = make_op(LaneSquare);
-    it.op.atom       = AtomW'(atom);
-    it.op.shift      = ShiftW'(shift);
-    it.mask          = mask;
-    it.op.new_search = new_search;
-    it.op.end_search = end_search;
-    q.push_back(it);
-  endtask
-
   task automatic push_fold(ref item_t q[$], input omp_lane_kind_e kind, int unsigned folds,
                            int unsigned atom, bit masked, int unsigned shift, bit new_search,
                            bit end_search, int unsigned max_gap);
@@ -585,33 +606,112 @@ module omp_corr_array_tb;
     end
   endtask
 
+  // one lane pass of an atom search: its rows, the shift on its MACs and its SQUARE
+  typedef struct {
+    int unsigned      rows;
+    int unsigned      atom;
+    int unsigned      shift;
+    logic [Lanes-1:0] mask;
+    bit               new_search;
+    bit               end_search;
+  } pass_t;
+
+  function automatic pass_t make_pass(int unsigned rows, int unsigned atom, int unsigned shift,
+                                      logic [Lanes-1:0] mask);
+    pass_t p;
+    p.rows       = rows;
+    p.atom       = atom;
+    p.shift      = shift;
+    p.mask       = mask;
+    p.new_search = 1'b0;
+    p.end_search = 1'b0;
+    return p;
+  endfunction
+
+  // The SQUARE carries a random shift and random operands, which the lane must ignore.
+  function automatic item_t square_item(pass_t p);
+    item_t it;
+    it               = make_op(LaneSquare);
+    it.op.atom       = AtomW'(p.atom);
+    it.op.shift      = ShiftW'($urandom);
+    it.mask          = p.mask;
+    it.op.new_search = p.new_search;
+    it.op.end_search = p.end_search;
+    return it;
+  endfunction
+
+  // Passes back to back with their SQUAREs. Tight gives the sequencer's schedule: each SQUARE
+  // exactly SquareGap slots after its pass's last MAC, the next pass's rows in the slots
+  // between. Otherwise a SQUARE may come a few slots later, idle slots are mixed in, and a pass
+  // ends only once the SQUARE of the one before has gone. Rows are random MACs, or copies of
+  // row_op when use_row_op is set.
+  task automatic push_passes(ref item_t q[$], input pass_t passes[$], bit tight, item_t row_op,
+                             bit use_row_op);
+    int slot;
+    int last_due;
+    int due_q[$];
+    int unsigned next_pass;
+    int unsigned next_row;
+    int unsigned squared;
+    slot      = 0;
+    last_due  = -1;
+    next_pass = 0;
+    next_row  = 0;
+    squared   = 0;
+    while (squared < passes.size()) begin
+      bit withhold;
+      withhold = next_pass < passes.size() && next_row == passes[next_pass].rows - 1 &&
+          squared < next_pass && !tight;
+      if (due_q.size() != 0 && slot >= due_q[0]) begin
+        q.push_back(square_item(passes[squared]));
+        void'(due_q.pop_front());
+        squared++;
+      end else if (!tight && $urandom_range(7) == 0) begin
+        q.push_back(idle_item());
+      end else if (next_pass < passes.size() && !withhold) begin
+        item_t it;
+        it          = use_row_op ? row_op : make_op(LaneMac);
+        it.op.first = (next_row == 0);
+        it.op.last  = (next_row == passes[next_pass].rows - 1);
+        it.op.shift = ShiftW'(passes[next_pass].shift);
+        q.push_back(it);
+        if (it.op.last) begin
+          int due;
+          due = slot + int'(SquareGap) + (tight ? 0 : $urandom_range(3));
+          due = (due > last_due) ? due : last_due + 1;
+          due_q.push_back(due);
+          last_due = due;
+          next_pass++;
+          next_row = 0;
+        end else begin
+          next_row++;
+        end
+      end else begin
+        q.push_back(idle_item());
+      end
+      slot++;
+    end
+  endtask
+
   // one atom search: full groups by lane passes, then packed atoms by DOT_SEARCH
   task automatic push_search(ref item_t q[$], input int unsigned passes, int unsigned rows,
                              int unsigned dot_atoms, int unsigned max_folds, int unsigned shift,
                              bit all_masked, bit tight);
     int unsigned atom;
-    bit          started;
-    started = 1'b0;
+    pass_t       pass_list[$];
     for (int unsigned p = 0; p < passes; p++) begin
-      item_t pass_q[$];
-      push_mac_pass(pass_q, rows);
-      if (!started) begin
-        pass_q[0].op.new_search = 1'b1;
-        started = 1'b1;
-      end
-      foreach (pass_q[i]) q.push_back(pass_q[i]);
-      if (!tight) begin
-        repeat ($urandom_range(2)) q.push_back(idle_item());
-      end
-      push_square(q, p * Lanes, shift, all_masked ? '0 : rand_mask(), 1'b0,
-                  (p == passes - 1) && dot_atoms == 0);
+      pass_list.push_back(make_pass(rows, p * Lanes, shift, all_masked ? '0 : rand_mask()));
+    end
+    if (passes != 0) begin
+      pass_list[0].new_search = 1'b1;
+      pass_list[passes-1].end_search = dot_atoms == 0;
+      push_passes(q, pass_list, tight, idle_item(), 1'b0);
     end
     atom = passes * Lanes + $urandom_range(3);
     for (int unsigned d = 0; d < dot_atoms; d++) begin
       int unsigned folds = $urandom_range(1, max_folds);
       push_fold(q, LaneDotSearch, folds, atom, all_masked || ($urandom_range(4) == 0), shift,
-                !started, d == dot_atoms - 1, tight ? 0 : 1);
-      started = 1'b1;
+                passes == 0 && d == 0, d == dot_atoms - 1, tight ? 0 : 1);
       atom += $urandom_range(1, 3);
     end
   endtask
@@ -655,6 +755,8 @@ module omp_corr_array_tb;
     item_t q[$];
     for (int n = 0; n < 12; n++) begin
       push_mac_pass(q, $urandom_range(1, 20));
+      // a pass end without its SQUARE must leave the accumulator alone
+      q[q.size()-1].op.last = 1'($urandom);
       if (n % 3 == 0) begin
         q.push_back(make_op(LaneMul));
       end
@@ -746,26 +848,42 @@ module omp_corr_array_tb;
     run_queue();
   endtask
 
+  // Every shift, on accumulators from a few full-scale rows, so each one rounds and some saturate.
+  task automatic test_shifts();
+    item_t q[$];
+    for (int unsigned shift = 0; shift < (1 << ShiftW); shift++) begin
+      pass_t pass_list[$];
+      int unsigned passes = $urandom_range(1, 2);
+      for (int unsigned p = 0; p < passes; p++) begin
+        pass_list.push_back(make_pass($urandom_range(1, 4), p * Lanes, shift, rand_mask()));
+      end
+      pass_list[0].new_search = 1'b1;
+      pass_list[passes-1].end_search = 1'b1;
+      push_passes(q, pass_list, shift % 2 == 0, idle_item(), 1'b0);
+    end
+    foreach (q[i]) stim_q.push_back(q[i]);
+    run_queue();
+  endtask
+
   // identical lanes and identical passes give equal magnitudes: the lowest atom must win
   task automatic test_ties();
-    for (int n = 0; n < 8; n++) begin
+    for (int n = 0; n < 12; n++) begin
       item_t       base;
+      pass_t       pass_list                                      [$];
       int unsigned passes = $urandom_range(2, 3);
       int unsigned shift = rand_shift();
+      int unsigned rows = (n % 4 >= 2) ? 1 : $urandom_range(1, 3);
       base = make_op(LaneMac);
       for (int l = 0; l < Lanes; l++) begin
         base.a[l] = base.a[l%4];
         base.b[l] = base.b[l%4];
       end
       for (int unsigned p = 0; p < passes; p++) begin
-        item_t it;
-        it               = base;
-        it.op.first      = 1'b1;
-        it.op.new_search = (p == 0);
-        stim_q.push_back(it);
-        push_square(stim_q, p * Lanes, shift, (n % 2 == 0) ? '1 : rand_mask(), 1'b0,
-                    p == passes - 1 && n % 4 < 2);
+        pass_list.push_back(make_pass(rows, p * Lanes, shift, (n % 2 == 0) ? '1 : rand_mask()));
       end
+      pass_list[0].new_search = 1'b1;
+      pass_list[passes-1].end_search = n % 4 < 2;
+      push_passes(stim_q, pass_list, n % 3 != 0, base, 1'b1);
       // packed atoms with the same products tie with the lane winner
       if (n % 4 >= 2) begin
         item_t it;
@@ -790,20 +908,71 @@ module omp_corr_array_tb;
     run_queue();
   endtask
 
+  // Rounded correlations at the ends of the 18-bit range. Lanes 0, 4, 8 ... give exactly
+  // (-2^17, -2^17), lanes 1, 5, 9 ... saturate to it, and lanes 2, 6, 10 ... saturate to
+  // (2^17 - 1, 2^17 - 1), so at small shifts the corner square 2^35 ties across lanes and
+  // passes. A packed atom with the same corner follows and must lose the tie.
   task automatic test_saturation();
-    for (int n = 0; n < 6; n++) begin
-      item_t it;
-      it = make_op(LaneMac);
-      it.op.first = 1'b1;
-      it.op.new_search = 1'b1;
+    for (int n = 0; n < 12; n++) begin
+      item_t       base;
+      item_t       it;
+      pass_t       pass_list                               [$];
+      int unsigned passes = $urandom_range(1, 3);
+      int unsigned shift = (n < 6) ? 0 : $urandom_range(3);
+      base = make_op(LaneMac);
       for (int l = 0; l < Lanes; l++) begin
-        it.a[l] = rand_cplx(StyleExtreme);
-        it.b[l] = rand_cplx(StyleFull);
+        case (l % 4)
+          0: begin
+            base.a[l] = '{im: '0, re: OpW'(OpMin)};
+            base.b[l] = '{im: OpW'(1), re: OpW'(1)};
+          end
+          1: begin
+            base.a[l] = '{im: '0, re: OpW'(OpMin)};
+            base.b[l] = '{im: OpW'(OpMax), re: OpW'(OpMax)};
+          end
+          2: begin
+            base.a[l] = '{im: '0, re: OpW'(OpMax)};
+            base.b[l] = '{im: OpW'(OpMax), re: OpW'(OpMax)};
+          end
+          default: begin
+            base.a[l] = rand_cplx(StyleExtreme);
+            base.b[l] = rand_cplx(StyleFull);
+          end
+        endcase
+      end
+      for (int unsigned p = 0; p < passes; p++) begin
+        pass_list.push_back(make_pass(1, p * Lanes, shift, (n % 3 == 0) ? '1 : rand_mask()));
+      end
+      pass_list[0].new_search = 1'b1;
+      push_passes(stim_q, pass_list, n % 2 == 0, base, 1'b1);
+      it = base;
+      it.op.kind = LaneDotSearch;
+      it.op.first = 1'b1;
+      it.op.last = 1'b1;
+      it.op.atom = AtomW'(passes * Lanes);
+      it.op.shift = ShiftW'(shift);
+      it.op.end_search = 1'b1;
+      for (int l = 0; l < Lanes; l++) begin
+        it.a[l] = (l == 0) ? base.a[0] : '0;
+        it.b[l] = (l == 0) ? base.b[0] : '0;
       end
       stim_q.push_back(it);
-      push_square(stim_q, 0, $urandom_range(3), rand_mask(), 1'b0, 1'b0);
-      push_fold(stim_q, LaneDotSearch, 2, Lanes, 1'b0, $urandom_range(3), 1'b0, 1'b1, 0);
+      push_fold(stim_q, LaneDotSearch, 2, Lanes, 1'b0, $urandom_range(3), 1'b1, 1'b1, 0);
     end
+    run_queue();
+  endtask
+
+  // Passes of one, two and three rows, the shortest the specification allows, so that the
+  // SQUAREs of earlier passes fall among the rows of later ones or meet back to back.
+  task automatic test_short_passes();
+    item_t q[$];
+    for (int n = 0; n < 18; n++) begin
+      int unsigned rows = n % 3 + 1;
+      int unsigned passes = $urandom_range(1, 1024 / Lanes);
+      push_search(q, passes, rows, (passes < 1024 / Lanes) ? $urandom_range(2) : 0, 1, rand_shift(),
+                  1'b0, n < 12);
+    end
+    foreach (q[i]) stim_q.push_back(q[i]);
     run_queue();
   endtask
 
@@ -845,13 +1014,19 @@ module omp_corr_array_tb;
         default: push_search(q, 1, 1, $urandom_range(1, 2), 2, rand_shift(), 1'b0, 1'b1);
       endcase
     end
-    // single-op searches: one square or one single-fold atom, each with new and end
-    for (int n = 0; n < 12; n++) begin
-      if (n % 2 == 0) begin
-        push_square(q, 0, rand_shift(), rand_mask(), 1'b1, 1'b1);
-      end else begin
-        push_fold(q, LaneDotSearch, 1, 3, 1'b0, rand_shift(), 1'b1, 1'b1, 0);
+    // single-op searches: one single-fold atom with new and end
+    for (int n = 0; n < 6; n++) begin
+      push_fold(q, LaneDotSearch, 1, 3, 1'b0, rand_shift(), 1'b1, 1'b1, 0);
+    end
+    // one-pass searches back to back: the next search's row runs before this SQUARE
+    for (int n = 0; n < 4; n++) begin
+      pass_t pass_list[$];
+      for (int unsigned p = 0; p < 6; p++) begin
+        pass_list.push_back(make_pass($urandom_range(1, 3), 0, rand_shift(), rand_mask()));
+        pass_list[p].new_search = 1'b1;
+        pass_list[p].end_search = 1'b1;
       end
+      push_passes(q, pass_list, n % 2 == 0, idle_item(), 1'b0);
     end
     foreach (q[i]) stim_q.push_back(q[i]);
     run_queue();
@@ -867,9 +1042,10 @@ module omp_corr_array_tb;
         case ($urandom_range(
             3
         ))
+          // loose schedule only, so that merged ops never put a pass end ahead of a SQUARE
           0:
           push_search(qa, $urandom_range(1, 3), $urandom_range(1, 8), 0, 1, rand_shift(),
-                      $urandom_range(9) == 0, $urandom_range(1) == 1);
+                      $urandom_range(9) == 0, 1'b0);
           1: qa.push_back(make_op(LaneMul));
           2: push_mac_pass(qa, $urandom_range(1, 6));
           default: qa.push_back(make_op(LaneNop));
@@ -930,8 +1106,10 @@ module omp_corr_array_tb;
     test_dot_folds();
     test_dot_extremes();
     test_square_search();
+    test_shifts();
     test_ties();
     test_saturation();
+    test_short_passes();
     test_all_masked();
     test_mixed_search();
     test_back_to_back_searches();

@@ -232,11 +232,12 @@ therefore sees the hold of a MAC with ``last`` from cycle t - 4
 The sequencer issues each SQUARE exactly four slots after the last MAC of
 its pass. The next pass's first rows take the slots in between, and the
 SQUARE takes the one slot of each pass without a dictionary row, so a
-pass of M rows still costs M + 1 cycles. In a pass shorter than four rows
-the SQUAREs of earlier passes fall among its rows. After the last full
-group of a search three slots stay empty ahead of its SQUARE, and the
-packed group, if any, starts after it. The single squarer at the adder
-tree output still serves DOT_SEARCH.
+pass of M rows still costs M + 1 cycles. A pass of fewer than four rows
+can end before the SQUARE of the pass ahead of it, and that SQUARE still
+sees its own pass, because a hold is seen only four cycles after its MAC.
+After the last full group of a search three slots stay empty ahead of its
+SQUARE, and the packed group, if any, starts after it. The single squarer
+at the adder tree output still serves DOT_SEARCH.
 
 LS unit operations
 ------------------

@@ -364,7 +364,7 @@ package omp_pkg;
     LaneMul        = 3'd1,  // per-lane product only
     LaneMac        = 3'd2,  // accumulate product, first clears
     LaneDot        = 3'd3,  // products summed over lanes and folds
-    LaneSquare     = 3'd4,  // magnitude of accumulators into the argmax
+    LaneSquare     = 3'd4,  // held correlation squared on the lane multipliers
     LaneDotSearch  = 3'd5   // DOT whose sum is squared and compared as atom
   } omp_lane_kind_e;
 
@@ -372,7 +372,7 @@ package omp_pkg;
     omp_lane_kind_e   kind;
     logic             conj_a;  // multiply by the conjugate of operand a
     logic             first;   // first row or fold of an accumulation
-    logic             last;    // last fold of a DOT or DOT_SEARCH
+    logic             last;    // last fold of a DOT or DOT_SEARCH, last MAC of a pass
     logic             new_search;  // first op of an atom search, clears the best
     logic             end_search;  // last op of an atom search, reports the best
     logic [AtomW-1:0] atom;    // index of lane 0 (SQUARE) or of the atom (DOT_SEARCH)

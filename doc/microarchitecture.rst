@@ -427,8 +427,10 @@ of a load in which no job holds it. The harness proves:
 An OK job is first taken by the completer at step 17, a killed running job
 at step 17, a second retired job at step 15, and a job is offered while
 its slot is LOADING at step 14, so depth 24 covers these with room for
-backpressure. Two jobs held by the sequencer at once were not reached
-within 24 steps, so interleavings that need them are left to simulation.
+backpressure. Two jobs held by the sequencer at once are first reached
+at step 24, just past the depth, so interleavings that need them are left
+to simulation. Depth 28 would take several minutes, against a budget of
+about four for the whole target.
 
 The DMA harness answers AR with free ready and R with beats of a free
 client ID that has a burst outstanding, oldest burst of that ID first,

@@ -436,8 +436,7 @@ module omp_completer
 
   // a job taken at the tail has its first write request out in the next cycle
   a_take_starts_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_dead || take_rec |=> wr_req_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_dead || take_rec |=> wr_req_valid_o);
 
   a_sequence_follows_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sequence_q != $past(

@@ -508,8 +508,7 @@ module omp_dict_loader
 
   // the jobs checked on the slot before the start have all completed
   a_write_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o |-> !slot_in_use_i[slot_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o |-> !slot_in_use_i[slot_q]);
 
   a_no_write_before_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

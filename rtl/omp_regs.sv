@@ -181,7 +181,7 @@ module omp_regs
   omp_log_entry_t                 log_head;
   logic           [LogCountW-1:0] log_count;
   logic           [         15:0] log_lost;
-  logic           [         31:0] counter      [NumCounters];
+  logic           [         31:0] counter           [NumCounters];
 
   omp_errlog u_errlog (
       .clk_i              (clk_i),

@@ -343,7 +343,7 @@ every input sequence from reset up to its depth. We chose each depth from
 cover statements in the harness, which name the step where the cases that
 matter are first reached. On two cores of a shared and
 busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
-154 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
+147 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
 assertions that a proof checks inside a module sit under ``FORMAL``
 outside the simulation block, and RAM wrappers elaborate to their macros.
 

@@ -13,8 +13,10 @@ VARIANT   ?= build$(BUILD)
 # Variables given to this make stay out of the flow's own command line, which it re-splits.
 MAKEOVERRIDES :=
 
-SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'worst register paths WC' \
-	'worst setup path detail WC' 'hold BC' 'end'
+SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'worst setup path detail WC' \
+	'hold BC' 'worst hold paths BC' 'reset' 'end'
+GROUP_LINES := 'setup reg2reg' 'setup in2reg' 'setup reg2out' 'hold reg2reg' 'hold in2reg' \
+	'hold reg2out'
 
 # SAT-based resource sharing did not finish on the full design in 45 minutes, so the
 # flow's own synthesis script runs with SHARE off, from a copy made in the work folder.
@@ -25,39 +27,72 @@ FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 	SYNTH_SCRIPT=$(SYNTH_SCRIPT) \
 	$(if $(filter-out 0,$(BUILD)),VERILOG_TOP_PARAMS='Cfg omp_pkg::build_cfg($(BUILD))') $(FLOW_ARGS)
 
+# Modules instantiated many times in the block. Each is synthesized once as its own netlist.
+REPEATED := omp_lane
+
+SHELL_VARIANT := $(VARIANT)_shell
+MODEL_DIR     := $(WORK)/models/$(VARIANT)
+RESULTS        = $(WORK)/results/asap7/$(1)/$(2)
+STA           ?= $(shell command -v sta)
+
 .PHONY: synth synth-unit ram-check clean
 
 # SYNTHESIS AND TIMING
-# $(1) is the top module. The report must hold every section, or the run counts as failed.
-define synth_run
+$(SYNTH_SCRIPT): $(FLOW_HOME)/scripts/synth.tcl
 	@mkdir -p $(WORK)
-	@sed -e 's/^\(\s*\)synth -run :fine$$/\1synth -noshare -run :fine/' \
-	  $(FLOW_HOME)/scripts/synth.tcl > $(SYNTH_SCRIPT)
-	@grep -q 'synth -noshare -run :fine' $(SYNTH_SCRIPT) \
-	  || { echo "the flow's synth.tcl changed, SHARE could not be switched off"; exit 1; }
-	@echo "== synthesis of $(1), build $(BUILD), logs in $(WORK)/logs/asap7/$(1)/$(VARIANT)"
-	@$(FLOW) DESIGN_NAME=$(1) synth > $(WORK)/synth_$(1)_$(VARIANT).log 2>&1 \
-	  || { tail -n 30 $(WORK)/synth_$(1)_$(VARIANT).log; exit 1; }
-	@rm -f $(WORK)/reports/asap7/$(1)/$(VARIANT)/omp_synth.rpt
-	@$(FLOW) DESIGN_NAME=$(1) RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=omp_report run \
-	  > $(WORK)/report_$(1)_$(VARIANT).log 2>&1 \
-	  || { tail -n 30 $(WORK)/report_$(1)_$(VARIANT).log; exit 1; }
-	@rpt=$(WORK)/reports/asap7/$(1)/$(VARIANT)/omp_synth.rpt; \
+	@sed -e 's/^\(\s*\)synth -run :fine$$/\1synth -noshare -run :fine/' $< > $@
+	@grep -q 'synth -noshare -run :fine' $@ \
+	  || { rm -f $@; echo "the flow's synth.tcl changed, SHARE could not be switched off"; exit 1; }
+
+# $(1) is the top module, $(2) the variant, $(3) the log name and $(4) the flow's target
+# with any further variables.
+define flow_step
+	@echo "== $(1) $(2): $(3), log in $(WORK)/$(1)_$(2)_$(3).log"
+	@$(FLOW) DESIGN_NAME=$(1) FLOW_VARIANT=$(2) $(4) > $(WORK)/$(1)_$(2)_$(3).log 2>&1 \
+	  || { tail -n 30 $(WORK)/$(1)_$(2)_$(3).log; exit 1; }
+endef
+
+# Timing report of variant $(2) of $(1), with further flow variables in $(3). The report
+# must hold every section and a slack for every register and port group, or the run
+# counts as failed.
+define report_run
+	@rm -f $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt
+	$(call flow_step,$(1),$(2),report,$(3) RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=omp_report run)
+	@rpt=$(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt; \
 	  status=0; for s in $(SECTIONS); do \
 	    grep -qx "== $$s" $$rpt 2>/dev/null || { echo "missing report section: $$s"; status=1; }; \
 	  done; \
-	  [ $$status = 0 ] || { tail -n 30 $(WORK)/report_$(1)_$(VARIANT).log; exit 1; }; \
-	  awk '/^== worst setup path detail/ { skip = 1 } /^== hold/ { skip = 0 } \
-	    /^== / { lines = 0 } !skip && lines++ < 14' $$rpt; \
+	  for g in $(GROUP_LINES); do \
+	    awk -v kind="$${g% *}" -v group="$${g#* }" '/^== / { section = $$2 } \
+	      section == kind && $$1 == group ":" && $$2 ~ /^-?[0-9.]+$$/ { found = 1 } \
+	      END { exit !found }' $$rpt 2>/dev/null || { echo "no $$g slack in the report"; status=1; }; \
+	  done; \
+	  [ $$status = 0 ] || exit 1; \
+	  awk '/^== worst setup path detail/ || /^== worst hold paths/ { skip = 1 } \
+	    /^== hold/ || /^== reset/ { skip = 0 } !skip' $$rpt; \
 	  echo "report: $$rpt"
 endef
 
-synth:
-	$(call synth_run,omp_top)
+# Each repeated module is synthesized and timed alone, and leaves a timing model per corner.
+# The rest of the block is synthesized with them as black boxes and timed whole in OpenSTA
+# with their models.
+synth-repeated-%: $(SYNTH_SCRIPT)
+	$(call flow_step,$*,$(VARIANT),synth,synth)
+	@mkdir -p $(MODEL_DIR)
+	$(call report_run,$*,$(VARIANT),OMP_WRITE_MODEL=1 OMP_MODEL_DIR=$(MODEL_DIR))
 
-synth-unit:
+synth: $(addprefix synth-repeated-,$(REPEATED)) $(SYNTH_SCRIPT)
+	@[ -x "$(STA)" ] || { echo "OpenSTA (sta) not found"; exit 1; }
+	$(call flow_step,omp_top,$(SHELL_VARIANT),synth,SYNTH_BLACKBOXES='$(REPEATED)' \
+	  $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v)
+	$(call report_run,omp_top,$(SHELL_VARIANT),OPENROAD_EXE=$(STA) OMP_MODEL_DIR=$(MODEL_DIR) \
+	  OMP_MODELS="$(foreach m,$(REPEATED),$(m) $$(awk '/^standard cells:/ { print $$3 }' \
+	  $(WORK)/reports/asap7/$(m)/$(VARIANT)/omp_synth.rpt))")
+
+synth-unit: $(SYNTH_SCRIPT)
 	@[ -n "$(UNIT)" ] || { echo "usage: make synth-unit UNIT=<module> [BUILD=<n>]"; exit 1; }
-	$(call synth_run,$(UNIT))
+	$(call flow_step,$(UNIT),$(VARIANT),synth,synth)
+	$(call report_run,$(UNIT),$(VARIANT))
 
 # MACRO RAM CHECK
 # The RAM wrappers in their synthesis view, on the macro models, against a plain array.

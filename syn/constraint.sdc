@@ -5,28 +5,94 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
-# PORT DELAYS
+# BLOCK PORT DELAYS
 # The APB and AXI ports face the SoC interconnect, which launches and captures in flops on
 # the same clock. Each side gets 40 % of the period for its clock-to-output and wiring, so
 # inputs arrive by 1,000 ps and outputs are required 1,000 ps before the edge. The earliest
 # input is a bare clock-to-output at the fast corner (20 ps). Outputs must hold 20 ps past
 # the edge, the receiving flop's hold time with no credit for wire.
-set in_max 1000
-set in_min 20
-set out_max 1000
-set out_min -20
+proc omp_block_delays {} {
+  # APB request from the peripheral bridge
+  set_input_delay -max 1000 -clock clk [get_ports apb_req_i*]
+  set_input_delay -min 20 -clock clk [get_ports apb_req_i*]
 
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $in_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
-set_output_delay -max $out_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+  # AXI responses and ready signals from the interconnect
+  set_input_delay -max 1000 -clock clk [get_ports axi_rsp_i*]
+  set_input_delay -min 20 -clock clk [get_ports axi_rsp_i*]
 
-# RESET
-# rst_ni asserts asynchronously and is released through omp_rst_sync, so the port has no
-# timed path.
-set_false_path -from [get_ports rst_ni]
+  # APB response back to the bridge
+  set_output_delay -max 1000 -clock clk [get_ports apb_rsp_o*]
+  set_output_delay -min -20 -clock clk [get_ports apb_rsp_o*]
 
+  # AXI requests and ready signals to the interconnect
+  set_output_delay -max 1000 -clock clk [get_ports axi_req_o*]
+  set_output_delay -min -20 -clock clk [get_ports axi_req_o*]
+
+  # Interrupt, captured by the interrupt controller on the same clock
+  set_output_delay -max 1000 -clock clk [get_ports irq_o]
+  set_output_delay -min -20 -clock clk [get_ports irq_o]
+
+  # The reset comes from the SoC's reset controller, a flop on the same clock. Its delays
+  # are given for the layout flow, and its path is cut below.
+  set_input_delay -max 1000 -clock clk [get_ports rst_ni]
+  set_input_delay -min 20 -clock clk [get_ports rst_ni]
+
+  # rst_ni asserts asynchronously and is released through omp_rst_sync, so the port has
+  # no timed path.
+  set_false_path -from [get_ports rst_ni]
+}
+
+# UNIT PORT DELAYS
+# A unit timed alone (make -C syn synth-unit) gets the delays of what faces it inside the
+# block, not the interconnect's budget. Flops launch at 50 ps at the slow corner, and a
+# broadcast to every lane passes about four buffer levels.
+proc omp_unit_delays {in_max in_min out_max out_min} {
+  set inputs {}
+  foreach port [all_inputs -no_clocks] {
+    if {[get_full_name $port] ne "rst_ni"} {
+      lappend inputs $port
+    }
+  }
+  set_input_delay -max $in_max -clock clk $inputs
+  set_input_delay -min $in_min -clock clk $inputs
+  set_output_delay -max $out_max -clock clk [all_outputs]
+  set_output_delay -min $out_min -clock clk [all_outputs]
+
+  # The synchronized reset leaves omp_rst_sync on a flop (100 ps with a short route).
+  # Its recovery and removal checks wait for placement, as in the whole block.
+  set reset [get_ports -quiet rst_ni]
+  if {[llength $reset] > 0} {
+    set_input_delay -max 100 -clock clk $reset
+    set_input_delay -min 20 -clock clk $reset
+  }
+}
+
+switch -exact $::env(DESIGN_NAME) {
+  omp_top {
+    omp_block_delays
+  }
+  omp_lane {
+    # Lane inputs are the sequencer's and the rotator's flops, broadcast to every lane
+    # through the array's op decode and the buffer tree (300 ps). Every lane output is a
+    # flop, and the deepest logic behind one is the adder tree's two levels ahead of its
+    # first register (1,500 ps).
+    omp_unit_delays 300 20 1500 -20
+  }
+  omp_adder_tree -
+  omp_argmax_tree {
+    # The products and candidates come straight from the lanes' flops (100 ps with the
+    # route). The tree outputs are flops read by the array's running compare or the
+    # orthogonalizer, one level of logic ahead of a flop (1,000 ps).
+    omp_unit_delays 100 20 1000 -20
+  }
+  default {
+    # Other units talk to their neighbours flop to flop through at most a little glue
+    # logic on either side, so each side gets 20 % of the period (500 ps).
+    omp_unit_delays 500 20 500 -20
+  }
+}
+
+# RESET CHECKS
 # Before placement the synchronized reset is one unbuffered net to every flop, so recovery
 # and removal are checked only once the cells are placed and the net is buffered.
 set omp_placed 0

@@ -1,7 +1,36 @@
-source $::env(SCRIPTS_DIR)/load.tcl
+# LOAD
+# A unit is loaded by the flow in OpenROAD. The whole block is timed in OpenSTA alone,
+# because its repeated modules are black boxes that only their timing models describe
+# (OMP_MODELS, a list of name and cell count pairs, models in OMP_MODEL_DIR). Either way
+# the SDC is read as written, not the canonical copy, so its pre-placement reset rule holds.
+array set model_cells [expr {[info exists ::env(OMP_MODELS)] ? $::env(OMP_MODELS) : {}}]
 
-# The SDC is read as written, not the canonical copy, so its pre-placement reset rule holds.
-load_design 1_2_yosys.v 1_2_yosys.sdc
+if {[llength [info commands ord::get_db]] > 0} {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 1_2_yosys.v 1_2_yosys.sdc
+} else {
+  define_corners {*}$::env(CORNERS)
+  foreach corner $::env(CORNERS) {
+    foreach lib_file $::env([string toupper $corner]_LIB_FILES) {
+      read_liberty -corner $corner $lib_file
+    }
+    foreach name [array names model_cells] {
+      read_liberty -corner $corner $::env(OMP_MODEL_DIR)/${name}_$corner.lib
+    }
+  }
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+}
+
+# TIMING MODELS
+# A repeated module leaves one model per corner for the block run.
+if {[info exists ::env(OMP_WRITE_MODEL)]} {
+  foreach corner $::env(CORNERS) {
+    write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+      $::env(OMP_MODEL_DIR)/$::env(DESIGN_NAME)_$corner.lib
+  }
+}
 
 set report $::env(REPORTS_DIR)/omp_synth.rpt
 set path_count [expr {[info exists ::env(OMP_PATHS)] ? $::env(OMP_PATHS) : 30}]
@@ -16,48 +45,126 @@ proc emit {text} {
 close [open $report w]
 
 # CELLS
+# Areas come from the slow corner's Liberty files, and macros are the memories among them.
+# A modelled instance counts with its own module's cells and area.
 set std_cells 0
+array set model_count {}
+set std_area 0.0
 set macros 0
+set macro_area 0.0
 array set macro_count {}
-foreach inst [[ord::get_db_block] getInsts] {
-  set master [$inst getMaster]
-  if {[$master isBlock]} {
+array set cell_area {}
+array set cell_memory {}
+set leaves [sta::leaf_instance_iterator]
+while {[$leaves has_next]} {
+  set cell [[$leaves next] liberty_cell]
+  set name [get_name $cell]
+  if {![info exists cell_area($name)]} {
+    set cell_area($name) [get_property $cell area]
+    set cell_memory($name) [get_property $cell is_memory]
+  }
+  if {[info exists model_cells($name)]} {
+    incr model_count($name)
+    incr std_cells $model_cells($name)
+    set std_area [expr {$std_area + $cell_area($name)}]
+  } elseif {$cell_memory($name)} {
     incr macros
-    incr macro_count([$master getName])
+    incr macro_count($name)
+    set macro_area [expr {$macro_area + $cell_area($name)}]
   } else {
     incr std_cells
+    set std_area [expr {$std_area + $cell_area($name)}]
   }
 }
+$leaves finish
 
 emit "== cells"
 emit "design: $::env(DESIGN_NAME)"
 emit "standard cells: $std_cells"
+emit [format "standard cell area: %.1f um2" $std_area]
+foreach name [lsort [array names model_count]] {
+  emit "  $name instances: $model_count($name), $model_cells($name) cells each"
+}
 emit "macros: $macros"
 foreach name [lsort [array names macro_count]] {
   emit "  $name: $macro_count($name)"
 }
+emit [format "macro area: %.1f um2" $macro_area]
+emit [format "total area: %.1f um2" [expr {$std_area + $macro_area}]]
+
+# The first detailed report prints the libraries' warnings, which belong in the log.
+report_checks -path_delay min_max -scenes {WC BC} -format full -group_path_count 1
+
+# PATH GROUPS
+# Registers include the macros, whose pins carry setup and hold checks. Only data pins
+# are endpoints: the reset pins' recovery and removal checks are off until placement.
+set inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "rst_ni"} {
+    lappend inputs $port
+  }
+}
+set reg_clock_pins [all_registers -clock_pins]
+set reg_data_pins [all_registers -data_pins]
+set groups [list \
+  reg2reg $reg_clock_pins $reg_data_pins \
+  in2reg $inputs $reg_data_pins \
+  reg2out $reg_clock_pins [all_outputs] \
+  in2out $inputs [all_outputs]]
+
+# Worst slack of a group and its count of failing endpoints, or "none" without a path.
+proc group_slack {delay scene from to} {
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    return none
+  }
+  set ends [find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $ends] == 0} {
+    return none
+  }
+  set worst [get_property [lindex $ends 0] slack]
+  set failing [find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to \
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max -0.001]
+  return [format "%.1f ps, %d failing endpoints" $worst [llength $failing]]
+}
+
+proc emit_groups {delay scene} {
+  upvar #0 groups groups
+  foreach {name from to} $groups {
+    emit "$name: [group_slack $delay $scene $from $to]"
+  }
+}
 
 # SETUP AT THE SLOW CORNER
-set wns [sta::worst_slack -max -scene WC]
-set tns [sta::total_negative_slack -max -scene WC]
-
 emit "== setup WC"
-emit [format "worst setup slack: %.1f ps" $wns]
-emit [format "total negative slack: %.1f ps" $tns]
+emit_groups max WC
+emit [format "total negative slack: %.1f ps" [sta::total_negative_slack -max -scene WC]]
+
 emit "== worst setup paths WC"
 report_checks -path_delay max -scenes WC -format summary -group_path_count $path_count \
   -endpoint_path_count 1 -unique_paths_to_endpoint >> $report
-emit "== worst register paths WC"
-report_checks -path_delay max -scenes WC -from [all_registers -clock_pins] \
-  -to [all_registers -data_pins] -format summary -group_path_count 10 -endpoint_path_count 1 \
-  -unique_paths_to_endpoint >> $report
+
+foreach {name from to} $groups {
+  if {[llength $from] > 0 && [llength $to] > 0} {
+    emit "-- $name"
+    report_checks -path_delay max -scenes WC -from $from -to $to -format summary \
+      -group_path_count 5 -endpoint_path_count 1 -unique_paths_to_endpoint >> $report
+  }
+}
+
 emit "== worst setup path detail WC"
 report_checks -path_delay max -scenes WC -format full -group_path_count 3 -digits 1 >> $report
 
 # HOLD AT THE FAST CORNER
 # Clocks are ideal before clock tree synthesis, so this is an early look only.
-set whs [sta::worst_slack -min -scene BC]
-
 emit "== hold BC"
-emit [format "worst hold slack: %.1f ps" $whs]
+emit_groups min BC
+
+emit "== worst hold paths BC"
+report_checks -path_delay min -scenes BC -format summary -group_path_count 10 \
+  -endpoint_path_count 1 >> $report
+
+emit "== reset"
+emit "Recovery and removal checks are off before placement: the synchronized reset is one"
+emit "unbuffered net to every flop, so no reset path is reported."
 emit "== end"

@@ -168,10 +168,32 @@ module omp_orth_lanes
   cplx_op_t [Folds-1:0][Lanes-1:0] xi_q;
   cplx_op_t [Folds-1:0][Lanes-1:0] xi_d;
 
+  // LANE VIEWS
+  // Every fold select below picks from one lane's own registers. Indexed fold first, the
+  // select would copy a whole row of the register file for each lane, which took
+  // synthesis several gigabytes at 128 lanes.
+  cplx_op_t [Lanes-1:0][Folds-1:0] rm_q_lane;
+  cplx_op_t [Lanes-1:0][Folds-1:0] rm_d_lane;
+  cplx_op_t [Lanes-1:0][Folds-1:0] xi_q_lane;
+  cplx_op_t [Lanes-1:0][Folds-1:0] xi_d_lane;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_view
+    for (genvar f = 0; f < Folds; f++) begin : g_fold
+      assign rm_q_lane[l][f] = rm_q[f][l];
+      assign rm_d_lane[l][f] = rm_d[f][l];
+      assign xi_q_lane[l][f] = xi_q[f][l];
+      assign xi_d_lane[l][f] = xi_d[f][l];
+    end
+  end
+
   for (genvar l = 0; l < Lanes; l++) begin : g_wb
-    assign rm_axpy[l] = csub_round(rm_q[prod_wb.fold][l], AccW'(prod_i[l].re), AccW'(prod_i[l].im));
-    assign xi_mul[l] = csub_round(xi_q[prod_wb.fold][l], AccW'(prod_i[l].re), AccW'(prod_i[l].im));
-    assign xi_acc[l] = csub_round(xi_q[acc_wb.fold][l], acc_i[l].re, acc_i[l].im);
+    assign rm_axpy[l] = csub_round(
+        rm_q_lane[l][prod_wb.fold], AccW'(prod_i[l].re), AccW'(prod_i[l].im)
+    );
+    assign xi_mul[l] = csub_round(
+        xi_q_lane[l][prod_wb.fold], AccW'(prod_i[l].re), AccW'(prod_i[l].im)
+    );
+    assign xi_acc[l] = csub_round(xi_q_lane[l][acc_wb.fold], acc_i[l].re, acc_i[l].im);
   end
 
   // RESIDUAL AND WORKING COLUMN
@@ -262,16 +284,16 @@ module omp_orth_lanes
         OrthADict: a_d[l] = ext16(dict_data_i[l]);
         OrthAQ:    a_d[l] = ext16(q_data_i[l]);
         OrthAQNew: a_d[l] = ext16(q_wr_data_o[l]);
-        OrthARm:   a_d[l] = rm_d[fold_i][l];
-        OrthAXi:   a_d[l] = xi_d[fold_i][l];
+        OrthARm:   a_d[l] = rm_d_lane[l][fold_i];
+        OrthAXi:   a_d[l] = xi_d_lane[l][fold_i];
         default:   a_d[l] = '0;
       endcase
 
       unique case (b_sel_i)
         OrthBRbRow:  b_d[l] = row_q;
-        OrthBRbFold: b_d[l] = crb(rm_q[fold_i][l]);
-        OrthBRm:     b_d[l] = rm_d[fold_i][l];
-        OrthBXi:     b_d[l] = xi_d[fold_i][l];
+        OrthBRbFold: b_d[l] = crb(rm_q_lane[l][fold_i]);
+        OrthBRm:     b_d[l] = rm_d_lane[l][fold_i];
+        OrthBXi:     b_d[l] = xi_d_lane[l][fold_i];
         OrthBCoef:   b_d[l] = coef_i;
         OrthBC2:     b_d[l] = c2_i;
         OrthBScale:  b_d[l] = '{re: scale_i, im: '0};

@@ -75,7 +75,8 @@ endef
 
 # Each repeated module is synthesized and timed alone, and leaves a timing model per corner.
 # The rest of the block is synthesized with them as black boxes and timed whole in OpenSTA
-# with their models.
+# with their models. The flow's size threshold for keeping a module is cleared for that
+# run, because it cannot cost a black box and stops, so every module keeps its hierarchy.
 synth-repeated-%: $(SYNTH_SCRIPT)
 	$(call flow_step,$*,$(VARIANT),synth,synth)
 	@mkdir -p $(MODEL_DIR)
@@ -84,14 +85,23 @@ synth-repeated-%: $(SYNTH_SCRIPT)
 synth: $(addprefix synth-repeated-,$(REPEATED)) $(SYNTH_SCRIPT)
 	@[ -x "$(STA)" ] || { echo "OpenSTA (sta) not found"; exit 1; }
 	$(call flow_step,omp_top,$(SHELL_VARIANT),synth,SYNTH_BLACKBOXES='$(REPEATED)' \
-	  $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v)
+	  SYNTH_MINIMUM_KEEP_SIZE= $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v)
 	$(call report_run,omp_top,$(SHELL_VARIANT),OPENROAD_EXE=$(STA) OMP_MODEL_DIR=$(MODEL_DIR) \
 	  OMP_MODELS="$(foreach m,$(REPEATED),$(m) $$(awk '/^standard cells:/ { print $$3 }' \
 	  $(WORK)/reports/asap7/$(m)/$(VARIANT)/omp_synth.rpt))")
 
+# A unit takes another build through its Cfg parameter, or its lane count through Lanes.
+# slang drops an override of a parameter the top does not have without a word, so a unit
+# with neither is refused for any build but the default.
+LANES_PARAM = $(if $(filter-out 0,$(BUILD)),$(if $(shell grep -lE \
+	'parameter\s+int\s+unsigned\s+Lanes\b' $(ROOT)/rtl/$(1).sv 2>/dev/null),\
+	VERILOG_TOP_PARAMS='Lanes omp_pkg::build_cfg($(BUILD)).lanes'))
+
 synth-unit: $(SYNTH_SCRIPT)
 	@[ -n "$(UNIT)" ] || { echo "usage: make synth-unit UNIT=<module> [BUILD=<n>]"; exit 1; }
-	$(call flow_step,$(UNIT),$(VARIANT),synth,synth)
+	@[ $(BUILD) = 0 ] || grep -qE 'parameter\s+(omp_cfg_t\s+Cfg|int\s+unsigned\s+Lanes)\b' \
+	  $(ROOT)/rtl/$(UNIT).sv || { echo "$(UNIT) has no Cfg or Lanes parameter, so only build 0"; exit 1; }
+	$(call flow_step,$(UNIT),$(VARIANT),synth,$(call LANES_PARAM,$(UNIT)) synth)
 	$(call report_run,$(UNIT),$(VARIANT))
 
 # MACRO RAM CHECK

@@ -5,6 +5,17 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# PORT DELAY REFERENCE
+# The flops across every port hang on the same clock tree as ours, so each port delay is
+# taken from the clock's arrival at one of our own flops. That is the clock port before
+# clock tree synthesis, and the insertion delay of each corner after it. Taken from the
+# ideal edge, inputs failed hold at CTS by the whole insertion delay.
+set omp_reference {}
+set omp_clock_pins [all_registers -edge_triggered -clock_pins]
+if {[llength $omp_clock_pins] > 0} {
+  set omp_reference [list -reference_pin [lindex $omp_clock_pins 0]]
+}
+
 # BLOCK PORT DELAYS
 # The APB and AXI ports face the SoC interconnect, which launches and captures in flops on
 # the same clock. Each side gets 40 % of the period for its clock-to-output and wiring, so
@@ -12,30 +23,32 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # input is a bare clock-to-output at the fast corner (20 ps). Outputs must hold 20 ps past
 # the edge, the receiving flop's hold time with no credit for wire.
 proc omp_block_delays {} {
+  global omp_reference
+
   # APB request from the peripheral bridge
-  set_input_delay -max 1000 -clock clk [get_ports apb_req_i*]
-  set_input_delay -min 20 -clock clk [get_ports apb_req_i*]
+  set_input_delay -max 1000 -clock clk {*}$omp_reference [get_ports apb_req_i*]
+  set_input_delay -min 20 -clock clk {*}$omp_reference [get_ports apb_req_i*]
 
   # AXI responses and ready signals from the interconnect
-  set_input_delay -max 1000 -clock clk [get_ports axi_rsp_i*]
-  set_input_delay -min 20 -clock clk [get_ports axi_rsp_i*]
+  set_input_delay -max 1000 -clock clk {*}$omp_reference [get_ports axi_rsp_i*]
+  set_input_delay -min 20 -clock clk {*}$omp_reference [get_ports axi_rsp_i*]
 
   # APB response back to the bridge
-  set_output_delay -max 1000 -clock clk [get_ports apb_rsp_o*]
-  set_output_delay -min -20 -clock clk [get_ports apb_rsp_o*]
+  set_output_delay -max 1000 -clock clk {*}$omp_reference [get_ports apb_rsp_o*]
+  set_output_delay -min -20 -clock clk {*}$omp_reference [get_ports apb_rsp_o*]
 
   # AXI requests and ready signals to the interconnect
-  set_output_delay -max 1000 -clock clk [get_ports axi_req_o*]
-  set_output_delay -min -20 -clock clk [get_ports axi_req_o*]
+  set_output_delay -max 1000 -clock clk {*}$omp_reference [get_ports axi_req_o*]
+  set_output_delay -min -20 -clock clk {*}$omp_reference [get_ports axi_req_o*]
 
   # Interrupt, captured by the interrupt controller on the same clock
-  set_output_delay -max 1000 -clock clk [get_ports irq_o]
-  set_output_delay -min -20 -clock clk [get_ports irq_o]
+  set_output_delay -max 1000 -clock clk {*}$omp_reference [get_ports irq_o]
+  set_output_delay -min -20 -clock clk {*}$omp_reference [get_ports irq_o]
 
   # The reset comes from the SoC's reset controller, a flop on the same clock. Its delays
   # are given for the layout flow, and its path is cut below.
-  set_input_delay -max 1000 -clock clk [get_ports rst_ni]
-  set_input_delay -min 20 -clock clk [get_ports rst_ni]
+  set_input_delay -max 1000 -clock clk {*}$omp_reference [get_ports rst_ni]
+  set_input_delay -min 20 -clock clk {*}$omp_reference [get_ports rst_ni]
 
   # rst_ni asserts asynchronously and is released through omp_rst_sync, so the port has
   # no timed path.
@@ -47,23 +60,25 @@ proc omp_block_delays {} {
 # block, not the interconnect's budget. Flops launch at 50 ps at the slow corner, and a
 # broadcast to every lane passes about four buffer levels.
 proc omp_unit_delays {in_max in_min out_max out_min} {
+  global omp_reference
+
   set inputs {}
   foreach port [all_inputs -no_clocks] {
     if {[get_full_name $port] ne "rst_ni"} {
       lappend inputs $port
     }
   }
-  set_input_delay -max $in_max -clock clk $inputs
-  set_input_delay -min $in_min -clock clk $inputs
-  set_output_delay -max $out_max -clock clk [all_outputs]
-  set_output_delay -min $out_min -clock clk [all_outputs]
+  set_input_delay -max $in_max -clock clk {*}$omp_reference $inputs
+  set_input_delay -min $in_min -clock clk {*}$omp_reference $inputs
+  set_output_delay -max $out_max -clock clk {*}$omp_reference [all_outputs]
+  set_output_delay -min $out_min -clock clk {*}$omp_reference [all_outputs]
 
   # The synchronized reset leaves omp_rst_sync on a flop (100 ps with a short route).
   # Its recovery and removal checks wait for placement, as in the whole block.
   set reset [get_ports -quiet rst_ni]
   if {[llength $reset] > 0} {
-    set_input_delay -max 100 -clock clk $reset
-    set_input_delay -min 20 -clock clk $reset
+    set_input_delay -max 100 -clock clk {*}$omp_reference $reset
+    set_input_delay -min 20 -clock clk {*}$omp_reference $reset
   }
 }
 

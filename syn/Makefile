@@ -27,10 +27,14 @@ FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 	SYNTH_SCRIPT=$(SYNTH_SCRIPT) \
 	$(if $(filter-out 0,$(BUILD)),VERILOG_TOP_PARAMS='Cfg omp_pkg::build_cfg($(BUILD))') $(FLOW_ARGS)
 
-# Modules instantiated many times in the block. Each is synthesized once as its own netlist.
-REPEATED := omp_lane
+# Modules synthesized once each as their own netlist: the lane, instantiated for every lane,
+# and the lanes' residual and column registers, without which the rest of the block took
+# Yosys past 8 GB. Every instance of one takes the build's Cfg or no parameter at all, so
+# its own run builds the same netlist.
+REPEATED := omp_lane omp_orth_lanes
 
 SHELL_VARIANT := $(VARIANT)_shell
+space         := $(subst ,, )
 MODEL_DIR     := $(WORK)/models/$(VARIANT)
 RESULTS        = $(WORK)/results/asap7/$(1)/$(2)
 STA           ?= $(shell command -v sta)
@@ -86,6 +90,13 @@ synth: $(addprefix synth-repeated-,$(REPEATED)) $(SYNTH_SCRIPT)
 	@[ -x "$(STA)" ] || { echo "OpenSTA (sta) not found"; exit 1; }
 	$(call flow_step,omp_top,$(SHELL_VARIANT),synth,SYNTH_BLACKBOXES='$(REPEATED)' \
 	  SYNTH_MINIMUM_KEEP_SIZE= $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v)
+	@# A black box keeps its instance's parameters, which OpenSTA's Verilog reader refuses.
+	@perl -0pi -e 's/\b($(subst $(space),|,$(REPEATED)))\s*#\((?:[^()]|\([^()]*\))*\)\s*/$$1 /g' \
+	  $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v
+	@for m in $(REPEATED); do \
+	  grep -qx 'macros: 0' $(WORK)/reports/asap7/$$m/$(VARIANT)/omp_synth.rpt \
+	    || { echo "$$m holds macros, which its timing model would hide"; exit 1; }; \
+	done
 	$(call report_run,omp_top,$(SHELL_VARIANT),OPENROAD_EXE=$(STA) OMP_MODEL_DIR=$(MODEL_DIR) \
 	  OMP_MODELS="$(foreach m,$(REPEATED),$(m) $$(awk '/^standard cells:/ { print $$3 }' \
 	  $(WORK)/reports/asap7/$(m)/$(VARIANT)/omp_synth.rpt))")

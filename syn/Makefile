@@ -39,7 +39,7 @@ MODEL_DIR     := $(WORK)/models/$(VARIANT)
 RESULTS        = $(WORK)/results/asap7/$(1)/$(2)
 STA           ?= $(shell command -v sta)
 
-.PHONY: synth synth-unit ram-check clean
+.PHONY: synth synth-shell synth-unit ram-check clean
 
 # SYNTHESIS AND TIMING
 $(SYNTH_SCRIPT): $(FLOW_HOME)/scripts/synth.tcl
@@ -86,13 +86,15 @@ synth-repeated-%: $(SYNTH_SCRIPT)
 	@mkdir -p $(MODEL_DIR)
 	$(call report_run,$*,$(VARIANT),OMP_WRITE_MODEL=1 OMP_MODEL_DIR=$(MODEL_DIR))
 
-synth: $(addprefix synth-repeated-,$(REPEATED)) $(SYNTH_SCRIPT)
-	@[ -x "$(STA)" ] || { echo "OpenSTA (sta) not found"; exit 1; }
+synth-shell: $(SYNTH_SCRIPT)
 	$(call flow_step,omp_top,$(SHELL_VARIANT),synth,SYNTH_BLACKBOXES='$(REPEATED)' \
 	  SYNTH_MINIMUM_KEEP_SIZE= $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v)
 	@# A black box keeps its instance's parameters, which OpenSTA's Verilog reader refuses.
 	@perl -0pi -e 's/\b($(subst $(space),|,$(REPEATED)))\s*#\((?:[^()]|\([^()]*\))*\)\s*/$$1 /g' \
 	  $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v
+
+synth: synth-shell $(addprefix synth-repeated-,$(REPEATED))
+	@[ -x "$(STA)" ] || { echo "OpenSTA (sta) not found"; exit 1; }
 	@for m in $(REPEATED); do \
 	  grep -qx 'macros: 0' $(WORK)/reports/asap7/$$m/$(VARIANT)/omp_synth.rpt \
 	    || { echo "$$m holds macros, which its timing model would hide"; exit 1; }; \

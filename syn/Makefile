@@ -49,10 +49,11 @@ $(SYNTH_SCRIPT): $(FLOW_HOME)/scripts/synth.tcl
 	  || { rm -f $@; echo "the flow's synth.tcl changed, SHARE could not be switched off"; exit 1; }
 
 # $(1) is the top module, $(2) the variant, $(3) the log name and $(4) the flow's target
-# with any further variables.
+# with any further variables. The flow runs serially even under make -j, because its rule
+# for the netlist and its SDC copy would otherwise run twice at once.
 define flow_step
 	@echo "== $(1) $(2): $(3), log in $(WORK)/$(1)_$(2)_$(3).log"
-	@$(FLOW) DESIGN_NAME=$(1) FLOW_VARIANT=$(2) $(4) > $(WORK)/$(1)_$(2)_$(3).log 2>&1 \
+	@$(FLOW) -j1 DESIGN_NAME=$(1) FLOW_VARIANT=$(2) $(4) > $(WORK)/$(1)_$(2)_$(3).log 2>&1 \
 	  || { tail -n 30 $(WORK)/$(1)_$(2)_$(3).log; exit 1; }
 endef
 

@@ -92,6 +92,7 @@ module omp_job_mgr
 
   // REGISTER WIRES
   logic                        enable;
+  logic                        load_accept;
   addr_t                       sq_base;
   ring_ptr_t                   sq_tail;
   ring_ptr_t                   sq_head;
@@ -171,6 +172,7 @@ module omp_job_mgr
       .tune_o             (tune_o),
       .scrub_interval_o   (scrub_interval_o),
       .load_start_o       (load_start_o),
+      .load_accept_o      (load_accept),
       .load_abort_o       (load_abort_o),
       .load_desc_o        (load_desc_o),
       .load_status_i      (load_status_i),
@@ -243,7 +245,7 @@ module omp_job_mgr
       .ls_ecc_ring_idx_i (ls_ecc_i.ring_idx),
       .ls_ecc_tag_o      (ls_ecc_tag),
       .slot_info_i       (slot_info_i),
-      .load_start_i      (load_start_o),
+      .load_accept_i     (load_accept),
       .load_slot_i       (load_desc_o.slot),
       .slot_use_o        (fetch_slot_use),
       .cq_tail_i         (cq_tail),
@@ -335,6 +337,15 @@ module omp_job_mgr
       && (!scrub_event_valid_i || scrub_event_i.corrected || scrub_event_i.uncorrectable)
       && (!qstore_ecc_valid_i || qstore_ecc_i.corrected || qstore_ecc_i.uncorrectable)
       && (!pilot_ecc_valid_i || pilot_ecc_i.corrected || pilot_ecc_i.uncorrectable));
+
+  // the job at CQ_TAIL, once consumed, is in a place, the retire table, the done record or
+  // the completer
+  a_tail_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sq_head != cq_tail) |-> dead_valid || (rec_valid && (rec.ring_idx == cq_tail[RingIdxW-1:0]))
+      || (u_ring_fetch.valid[0] && (u_ring_fetch.ring_idx_q[0] == cq_tail[RingIdxW-1:0]))
+      || (u_ring_fetch.valid[1] && (u_ring_fetch.ring_idx_q[1] == cq_tail[RingIdxW-1:0]))
+      || (u_completer.state_q != 3'd0));
 
   a_tail_not_past_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_tail != $past(

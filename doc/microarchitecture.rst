@@ -147,6 +147,16 @@ iteration:
 ``omp_seq_ls``        LS ops built from tree sums, back substitution op
 ``omp_seq_done``      finished jobs, done order, kills and acknowledges
 ====================  ==============================================
+A stop verdict or a kill of the array job squashes the slot pipe. The slot
+at the operand stage in that cycle still drives its operands, but its lane
+op is dropped, and so is any write-back of that op's product or
+accumulator (``OrthWbXiMul``, ``OrthWbXiAcc``, ``OrthWbRmMul``,
+``OrthWbScale``). The register files and the Q store therefore never take
+a product that the array did not compute. The assertion
+``a_result_wb_with_op`` in ``omp_seq_pipe`` checks the pairing, and
+``a_prod_with_write_back`` and ``a_acc_with_write_back`` in ``omp_orth``
+check it at the write-back.
+
 The mask holds every atom that reached a pivot test in the job, accepted
 or rejected, so a selected atom is never one already in the support or
 one already rejected. The orthogonalizer keeps the energy of the last

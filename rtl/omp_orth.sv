@@ -251,6 +251,13 @@ module omp_orth
       u_lanes.prod_wb.wb inside {OrthWbXiMul, OrthWbRmMul, OrthWbScale} |-> prod_valid_i)
   else $error("product write-back without a product");
 
+  a_acc_with_write_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_lanes.acc_wb.wb == OrthWbXiAcc |-> $past(
+      prod_valid_i
+  ))
+  else $error("accumulator write-back without a MAC");
+
   a_coef_column_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sum_valid_i && sum_kind == SumTagC2 |-> 32'(sum_col) < Cfg.k_max);

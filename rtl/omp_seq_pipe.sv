@@ -85,7 +85,15 @@ module omp_seq_pipe
   assign spec_read_o = dict_rd_valid_o && st_dict.spec;
 
   // ORTHOGONALIZER COMMAND
+  // A squash drops the lane op at the operand stage, so a write-back of that op's product or
+  // accumulator is dropped with it. The column write-back needs no lane result and is left
+  // alone, to keep the squash off the select of every working-column register.
+  logic opnd_result_wb;
+  logic opnd_wb_live;
+
   assign pilot_read_last_o = slot_valid_q[ReadStage] && st_read.pilot_rd && st_read.pilot_last;
+  assign opnd_result_wb = st_opnd.wb inside {OrthWbXiMul, OrthWbXiAcc, OrthWbRmMul, OrthWbScale};
+  assign opnd_wb_live = slot_valid_q[OperandStage] && !(squash_i && opnd_result_wb);
 
   always_comb begin
     orth_cmd_o             = '0;
@@ -101,7 +109,7 @@ module omp_seq_pipe
     orth_cmd_o.b_sel       = slot_valid_q[OperandStage] ? st_opnd.b_sel : OrthBNone;
     orth_cmd_o.fold        = st_opnd.fold;
     orth_cmd_o.coef_idx    = st_opnd.coef_idx;
-    orth_cmd_o.wb          = slot_valid_q[OperandStage] ? st_opnd.wb : OrthWbNone;
+    orth_cmd_o.wb          = opnd_wb_live ? st_opnd.wb : OrthWbNone;
     orth_cmd_o.wb_col      = st_opnd.wb_col;
     orth_cmd_o.m           = job_i.m;
     orth_cmd_o.threshold   = job_i.threshold;
@@ -148,6 +156,12 @@ module omp_seq_pipe
       orth_cmd_o.a_sel != OrthANone && orth_cmd_o.b_sel != OrthBNone
   ))
   else $error("lane op without operands one cycle ahead");
+
+  a_result_wb_with_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      orth_cmd_o.wb inside {OrthWbXiMul, OrthWbXiAcc, OrthWbRmMul, OrthWbScale} |=>
+      lane_op_valid_o && lane_op_o.kind inside {LaneMul, LaneMac})
+  else $error("result write-back without its lane op");
 
   a_dict_operand_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

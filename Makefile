@@ -10,6 +10,7 @@ FULL_TESTS += fill_beside_jobs load_refused scrub_extent
 FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
 FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 FULL_TESTS += pilot_address_checks
+FULL_TESTS += full_ring lone_write_errors watchdog_prefetched slot_events
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.
@@ -28,6 +29,8 @@ RTL_SRCS := $(shell sed -e 's@//.*@@' $(RTL_F))
 TB_SRCS := dv/model/omp_model_dpi_pkg.sv dv/tb/omp_tb_pkg.sv dv/tb/omp_apb_bfm.sv \
 	dv/tb/omp_axi_mem.sv dv/tb/omp_tb_top.sv
 TB_INCS := $(wildcard dv/tb/*.svh)
+# Cover points are compiled into the default build only, beside the coverage instrumentation.
+COV_TB_SRCS := $(wildcard dv/tb/omp_tb_cover*.sv)
 MODEL_SRCS := dv/model/omp_model.cpp dv/model/omp_model_dpi.cpp
 MODEL_HDRS := $(wildcard dv/model/*.h)
 KNOWN_FAILURES := dv/known_failures.txt
@@ -74,6 +77,12 @@ $(LINT_RUNS): lint-%:
 	exit $$status
 
 # TEST
+# The default build is instrumented for line, branch and user coverage, and every run of it
+# writes its own data file beside its log. COV_FLAGS= builds it plain.
+COV_FLAGS ?= --coverage-line --coverage-user
+COV_CPP := dv/coverage/omp_cov_exit.cpp
+cov_args = $(if $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS))),$(COV_FLAGS) $(COV_TB_SRCS) $(abspath $(COV_CPP)))
+
 test:
 	@$(MAKE) --no-print-directory -j$(JOBS) -k tb-bins unit-bins
 	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
@@ -81,12 +90,12 @@ test:
 
 tb-bins: $(TB_BINS)
 
-$(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(MODEL_SRCS) $(MODEL_HDRS)
+$(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_TB_SRCS) $(COV_CPP) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(@D)
 	@echo "== compile testbench, build $*"
 	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) \
 	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) -CFLAGS "$(TB_OPT)",--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
-	  -CFLAGS "-I$(CURDIR)/dv/model" -f $(RTL_F) $(TB_SRCS) \
+	  -CFLAGS "-I$(CURDIR)/dv/model" -f $(RTL_F) $(TB_SRCS) $(call cov_args,$*) \
 	  $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
 	  || { tail -n 40 $(@D)/compile.log; exit 1; }
 
@@ -97,8 +106,10 @@ $(TEST_RUNS): run-%:
 	@b=$(word 1,$(subst -, ,$*)); t=$(subst $(word 1,$(subst -, ,$*))-,,$*); \
 	  dir=$(TB_DIR)/build$$b; test=$${t%-seed*}; seed=$(SEED); \
 	  [ "$$test" != "$$t" ] && seed=$${t##*-seed}; \
+	  rm -f $$dir/$$t.dat; \
 	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$test +SEED=$$seed \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$dir/$$t.log 2>&1; \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$dir/$$t.dat \
+	    > $$dir/$$t.log 2>&1; \
 	  echo $$? > $$dir/$$t.rc; \
 	  echo "   ran build $$b $$t: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
 
@@ -145,6 +156,35 @@ test-summary:
 	  else result=FAIL; status=1; fi; \
 	  printf '%-8s %-14s %-8s %s\n' unit $$name $$result "exit $$rc"; \
 	done; exit $$status
+
+# COVERAGE
+# Line and branch figures of the RTL and the test plan's cover points, from the data files
+# of the default build's runs. A run that is missing or older than the testbench runs first.
+COV_DIR := $(TB_DIR)/coverage
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_RCS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),$(TB_DIR)/build$(DEFAULT_BUILD)/$(t).rc)
+COV_DATS := $(COV_RCS:.rc=.dat)
+
+.PHONY: coverage coverage-report
+
+coverage:
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RCS); \
+	  $(MAKE) --no-print-directory coverage-report
+
+$(COV_RCS): $(TB_DIR)/build$(DEFAULT_BUILD)/%.rc: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
+	@$(MAKE) --no-print-directory run-$(DEFAULT_BUILD)-$*
+
+coverage-report:
+	@mkdir -p $(COV_DIR)
+	@status=0; for f in $(COV_DATS); do \
+	  [ -s $$f ] || { echo "FAIL: no coverage data $$f"; status=1; }; \
+	done; [ $$status = 0 ] || { echo "coverage: FAILED"; exit 1; }
+	@verilator_coverage -write $(COV_DIR)/merged.dat $(COV_DATS) > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "coverage: FAILED"; exit 1; }
+	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; echo "coverage: FAILED"; exit 1; }
+	@python3 dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --rtl $(filter %.sv,$(RTL_SRCS))
 
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default

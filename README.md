@@ -76,6 +76,15 @@ another and prints the wall time of each.
   is reported but does not fail the target.
 - `make elab` reads every build into Yosys and checks for latches, loops
   and undriven or multiply driven nets.
+- `make coverage` merges the coverage data of the default build's runs and
+  prints line and branch coverage of the RTL per module and in total, and
+  every cover bin of `dv/tb/omp_tb_cover.sv` without a hit. The default
+  build's testbench is compiled with `--coverage-line --coverage-user`, so
+  the runs of `make test` write the data, and runs that are missing or
+  older than the testbench run first. The target fails below 90 % of lines
+  or branches over `rtl/`, on an empty bin, on a missing data file, and on
+  an exclusion in `dv/coverage/exclusions.txt` without a reason or without
+  effect.
 - `make mutants-ci` runs every row of `dv/mutants/mutants.tsv`. These are
   deliberate test bugs, each applied only to a copy of the tree: the rows
   of one testbench are compiled into one copy behind a run-time selector

@@ -109,6 +109,7 @@ module omp_tb_top
     `include "omp_tb_dict.svh"
     `include "omp_tb_errors.svh"
     `include "omp_tb_mutkill.svh"
+    `include "omp_tb_covtests.svh"
   endclass
 
   omp_tb_env env;
@@ -194,6 +195,10 @@ module omp_tb_top
       "result_backpressure": env.test_result_backpressure();
       "reset_traffic": env.test_reset_traffic();
       "pilot_address_checks": env.test_pilot_address_checks();
+      "full_ring": env.test_full_ring();
+      "lone_write_errors": env.test_lone_write_errors();
+      "watchdog_prefetched": env.test_watchdog_prefetched();
+      "slot_events": env.test_slot_events();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

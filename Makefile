@@ -81,7 +81,10 @@ $(LINT_RUNS): lint-%:
 # writes its own data file beside its log. COV_FLAGS= builds it plain.
 COV_FLAGS ?= --coverage-line --coverage-user
 COV_CPP := dv/coverage/omp_cov_exit.cpp
-cov_args = $(if $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS))),$(COV_FLAGS) $(COV_TB_SRCS) $(abspath $(COV_CPP)))
+COV_VLT := dv/coverage/tb_off.vlt
+cov_on = $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS)))
+cov_args = $(if $(call cov_on,$(1)),$(COV_FLAGS) $(COV_VLT))
+cov_srcs = $(if $(call cov_on,$(1)),$(COV_TB_SRCS) $(abspath $(COV_CPP)))
 
 test:
 	@$(MAKE) --no-print-directory -j$(JOBS) -k tb-bins unit-bins
@@ -90,12 +93,12 @@ test:
 
 tb-bins: $(TB_BINS)
 
-$(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_TB_SRCS) $(COV_CPP) $(MODEL_SRCS) $(MODEL_HDRS)
+$(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_TB_SRCS) $(COV_CPP) $(COV_VLT) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(@D)
 	@echo "== compile testbench, build $*"
 	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) \
 	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) -CFLAGS "$(TB_OPT)",--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
-	  -CFLAGS "-I$(CURDIR)/dv/model" -f $(RTL_F) $(TB_SRCS) $(call cov_args,$*) \
+	  -CFLAGS "-I$(CURDIR)/dv/model" $(call cov_args,$*) -f $(RTL_F) $(TB_SRCS) $(call cov_srcs,$*) \
 	  $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
 	  || { tail -n 40 $(@D)/compile.log; exit 1; }
 

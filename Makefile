@@ -149,26 +149,38 @@ test-summary:
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default
 # build reads omp_top itself; the others go through the lint top, which picks the build.
-# Each run holds about 6 GB, so at most ELAB_JOBS run at once.
+# read_slang flattens the design and lowers its processes, so proc only runs without opt_expr
+# in case one is left. check takes time quadratic in a cell's port width, and a flat 128-lane
+# build holds about a thousand 4,608-bit multiplexers, so slice_wide (dv/lint/slice_wide.cc)
+# first cuts wide multiplexers and buffers into 64-bit slices and drops the slices nobody reads,
+# in a way that leaves every finding of check the same. Each 128-lane run holds about 4.5 GB.
 ELAB_JOBS ?= 2
 ELAB_RUNS := $(foreach b,$(BUILDS),elab-$(b))
+ELAB_PLUGIN := $(ELAB_DIR)/slice_wide.so
 .PHONY: $(ELAB_RUNS)
 
 elab_top = $(if $(filter $(1),$(DEFAULT_BUILD)),--top omp_top,-G BUILD=$(1) --top omp_lint_top dv/lint/omp_lint_top.sv)
 elab_script = read_verilog -lib $(MACRO_MODELS); \
 	read_slang -D SYNTHESIS -f $(RTL_F) $(call elab_top,$(1)); \
-	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); proc; check -assert; \
+	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); proc -noopt; \
 	tee -o $(ELAB_DIR)/latches_b$(1).txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
-	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
+	slice_wide; check -assert
 
 elab:
+	@$(MAKE) --no-print-directory $(ELAB_PLUGIN)
 	@$(MAKE) --no-print-directory -j$(ELAB_JOBS) -k $(ELAB_RUNS)
 
-$(ELAB_RUNS): elab-%:
+$(ELAB_PLUGIN): dv/lint/slice_wide.cc
+	@mkdir -p $(@D)
+	@yosys-config --build $@ $< > $(ELAB_DIR)/slice_wide_build.log 2>&1 \
+	  || { cat $(ELAB_DIR)/slice_wide_build.log; exit 1; }
+
+$(ELAB_RUNS): elab-%: $(ELAB_PLUGIN)
 	@mkdir -p $(ELAB_DIR)
-	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys_b$*.log -p '$(call elab_script,$*)' \
+	@TMPDIR=/tmp yosys -q -m $(ELAB_PLUGIN) -l $(ELAB_DIR)/yosys_b$*.log -p '$(call elab_script,$*)' \
 	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
-	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt)"
+	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt) $$(grep -E '^Cut ' $(ELAB_DIR)/yosys_b$*.log)"
 
 # LOAD BESIDE JOBS (outside the per-landing CI for its run time)
 load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top

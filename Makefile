@@ -153,7 +153,7 @@ test-summary:
 # in case one is left. check takes time quadratic in a cell's port width, and a flat 128-lane
 # build holds about a thousand 4,608-bit multiplexers, so slice_wide (dv/lint/slice_wide.cc)
 # first cuts wide multiplexers and buffers into 64-bit slices and drops the slices nobody reads,
-# in a way that leaves every finding of check the same. Each 128-lane run holds about 4.5 GB.
+# in a way that leaves every finding of check the same. Each 128-lane run holds about 2 GB.
 ELAB_JOBS ?= 2
 ELAB_RUNS := $(foreach b,$(BUILDS),elab-$(b))
 ELAB_PLUGIN := $(ELAB_DIR)/slice_wide.so

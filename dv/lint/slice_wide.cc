@@ -25,16 +25,17 @@ template <typename T> struct BitTable {
 };
 
 struct SliceWidePass : public Pass {
-  SliceWidePass() : Pass("slice_wide", "cut wide $mux, $bwmux and $buf cells into slices") {}
+  SliceWidePass() : Pass("slice_wide", "cut wide $mux, $bwmux, $bmux and $buf cells into slices") {}
 
   void help() override {
     log("\n");
     log("    slice_wide [-width <bits>] [selection]\n");
     log("\n");
-    log("Replaces every selected $mux, $bwmux and $buf cell wider than <bits> (default 64)\n");
-    log("by cells of at most <bits> bits each. Each slice reads and drives the same bits\n");
-    log("as the part of the wide cell it replaces, so drivers, readers and bit-level paths\n");
-    log("are unchanged. check spends time quadratic in a cell's port width on these types.\n");
+    log("Replaces every selected $mux, $bwmux, $bmux and $buf cell wider than <bits>\n");
+    log("(default 64) by cells of at most <bits> output bits each. Each slice reads and\n");
+    log("drives the same bits as the part of the wide cell it replaces, so drivers,\n");
+    log("readers and bit-level paths are unchanged. check spends time quadratic in the\n");
+    log("port width of these cells, or treats a wide $bmux as one node joining all its bits.\n");
     log("Then drops such cells whose outputs nobody reads, where that leaves every\n");
     log("finding of check the same.\n");
     log("\n");
@@ -60,7 +61,7 @@ struct SliceWidePass : public Pass {
     for (auto module : design->selected_modules()) {
       std::vector<RTLIL::Cell *> wide;
       for (auto cell : module->selected_cells()) {
-        if (!cell->type.in(ID($mux), ID($bwmux), ID($buf))) continue;
+        if (!cell->type.in(ID($mux), ID($bwmux), ID($buf), ID($bmux))) continue;
         if (cell->getParam(ID::WIDTH).as_int() > width) wide.push_back(cell);
       }
 
@@ -68,9 +69,11 @@ struct SliceWidePass : public Pass {
         int total = cell->getParam(ID::WIDTH).as_int();
         RTLIL::SigSpec sig_a = cell->getPort(ID::A);
         RTLIL::SigSpec sig_y = cell->getPort(ID::Y);
-        RTLIL::SigSpec sig_b = cell->type == ID($buf) ? RTLIL::SigSpec() : cell->getPort(ID::B);
+        bool has_b = cell->type.in(ID($mux), ID($bwmux));
+        RTLIL::SigSpec sig_b = has_b ? cell->getPort(ID::B) : RTLIL::SigSpec();
         RTLIL::SigSpec sig_s = cell->type == ID($buf) ? RTLIL::SigSpec() : cell->getPort(ID::S);
-        log_assert(GetSize(sig_a) == total && GetSize(sig_y) == total);
+        int ways = cell->type == ID($bmux) ? 1 << GetSize(sig_s) : 1;
+        log_assert(GetSize(sig_a) == total * ways && GetSize(sig_y) == total);
         std::string src = cell->get_src_attribute();
         RTLIL::IdString type = cell->type;
         module->remove(cell);
@@ -78,9 +81,12 @@ struct SliceWidePass : public Pass {
         for (int offset = 0; offset < total; offset += width) {
           int length = std::min(width, total - offset);
           RTLIL::IdString name = NEW_ID;
-          RTLIL::SigSpec a = sig_a.extract(offset, length);
+          RTLIL::SigSpec a;
+          for (int way = 0; way < ways; way++) a.append(sig_a.extract(way * total + offset, length));
           RTLIL::SigSpec y = sig_y.extract(offset, length);
-          if (type == ID($mux))
+          if (type == ID($bmux))
+            module->addBmux(name, a, sig_s, y, src);
+          else if (type == ID($mux))
             module->addMux(name, a, sig_b.extract(offset, length), sig_s, y, src);
           else if (type == ID($bwmux))
             module->addBwmux(name, a, sig_b.extract(offset, length), sig_s.extract(offset, length), y, src);
@@ -120,7 +126,7 @@ struct SliceWidePass : public Pass {
       BitTable<RTLIL::Cell *> driver_cell;
       std::vector<RTLIL::Cell *> work;
       for (auto cell : module->selected_cells()) {
-        if (!cell->type.in(ID($mux), ID($bwmux), ID($buf))) continue;
+        if (!cell->type.in(ID($mux), ID($bwmux), ID($buf), ID($bmux))) continue;
         for (auto bit : sigmap(cell->getPort(ID::Y))) {
           if (bit.wire) driver_cell.at(bit) = cell;
         }

@@ -149,20 +149,22 @@ test-summary:
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default
 # build reads omp_top itself; the others go through the lint top, which picks the build.
-# read_slang flattens the design and lowers its processes, so proc only runs without opt_expr
-# in case one is left. check takes time quadratic in a cell's port width, and a flat 128-lane
+# read_slang flattens the design and lowers every process itself; a process left over fails
+# the run. check takes time quadratic in a cell's port width, and a flat 128-lane
 # build holds about a thousand 4,608-bit multiplexers, so slice_wide (dv/lint/slice_wide.cc)
 # first cuts wide multiplexers and buffers into 64-bit slices and drops the slices nobody reads,
-# in a way that leaves every finding of check the same. Each 128-lane run holds about 2 GB.
+# in a way that leaves every finding of check the same.
 ELAB_JOBS ?= 2
 ELAB_RUNS := $(foreach b,$(BUILDS),elab-$(b))
 ELAB_PLUGIN := $(ELAB_DIR)/slice_wide.so
 .PHONY: $(ELAB_RUNS)
 
 elab_top = $(if $(filter $(1),$(DEFAULT_BUILD)),--top omp_top,-G BUILD=$(1) --top omp_lint_top dv/lint/omp_lint_top.sv)
-elab_script = read_verilog -lib $(MACRO_MODELS); \
+elab_read = read_verilog -lib $(MACRO_MODELS); \
 	read_slang -D SYNTHESIS -f $(RTL_F) $(call elab_top,$(1)); \
-	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); proc -noopt; \
+	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); select -assert-none p:*; \
+	write_rtlil $(ELAB_DIR)/build$(1).il
+elab_check = read_rtlil $(ELAB_DIR)/build$(1).il; \
 	tee -o $(ELAB_DIR)/latches_b$(1).txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
 	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
 	slice_wide; check -assert
@@ -176,10 +178,14 @@ $(ELAB_PLUGIN): dv/lint/slice_wide.cc
 	@yosys-config --build $@ $< > $(ELAB_DIR)/slice_wide_build.log 2>&1 \
 	  || { cat $(ELAB_DIR)/slice_wide_build.log; exit 1; }
 
+# The check runs in a process of its own, so it does not hold the frontend's memory.
 $(ELAB_RUNS): elab-%: $(ELAB_PLUGIN)
 	@mkdir -p $(ELAB_DIR)
-	@TMPDIR=/tmp yosys -q -m $(ELAB_PLUGIN) -l $(ELAB_DIR)/yosys_b$*.log -p '$(call elab_script,$*)' \
+	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys_read_b$*.log -p '$(call elab_read,$*)' \
+	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_read_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
+	@TMPDIR=/tmp yosys -q -m $(ELAB_PLUGIN) -l $(ELAB_DIR)/yosys_b$*.log -p '$(call elab_check,$*)' \
 	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
+	@rm -f $(ELAB_DIR)/build$*.il
 	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt) $$(grep -E '^Cut ' $(ELAB_DIR)/yosys_b$*.log)"
 
 # LOAD BESIDE JOBS (outside the per-landing CI for its run time)

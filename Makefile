@@ -149,44 +149,29 @@ test-summary:
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default
 # build reads omp_top itself; the others go through the lint top, which picks the build.
-# read_slang flattens the design and lowers every process itself; a process left over fails
-# the run. check takes time quadratic in a cell's port width, and a flat 128-lane
-# build holds about a thousand 4,608-bit multiplexers, so slice_wide (dv/lint/slice_wide.cc)
-# first cuts wide multiplexers and buffers into 64-bit slices and drops the slices nobody reads,
-# in a way that leaves every finding of check the same.
+# read_slang flattens the design and lowers every process itself, so instead of a second proc
+# (and its opt_expr) the run asserts that no process is left. Each run holds about 6 GB,
+# so at most ELAB_JOBS run at once.
 ELAB_JOBS ?= 2
 ELAB_RUNS := $(foreach b,$(BUILDS),elab-$(b))
-ELAB_PLUGIN := $(ELAB_DIR)/slice_wide.so
 .PHONY: $(ELAB_RUNS)
 
 elab_top = $(if $(filter $(1),$(DEFAULT_BUILD)),--top omp_top,-G BUILD=$(1) --top omp_lint_top dv/lint/omp_lint_top.sv)
-elab_read = read_verilog -lib $(MACRO_MODELS); \
+elab_script = read_verilog -lib $(MACRO_MODELS); \
 	read_slang -D SYNTHESIS -f $(RTL_F) $(call elab_top,$(1)); \
 	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); select -assert-none p:*; \
-	write_rtlil $(ELAB_DIR)/build$(1).il
-elab_check = read_rtlil $(ELAB_DIR)/build$(1).il; \
+	check -assert; \
 	tee -o $(ELAB_DIR)/latches_b$(1).txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
-	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
-	slice_wide; check -assert
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*
 
 elab:
-	@$(MAKE) --no-print-directory $(ELAB_PLUGIN)
 	@$(MAKE) --no-print-directory -j$(ELAB_JOBS) -k $(ELAB_RUNS)
 
-$(ELAB_PLUGIN): dv/lint/slice_wide.cc
-	@mkdir -p $(@D)
-	@yosys-config --build $@ $< > $(ELAB_DIR)/slice_wide_build.log 2>&1 \
-	  || { cat $(ELAB_DIR)/slice_wide_build.log; exit 1; }
-
-# The check runs in a process of its own, so it does not hold the frontend's memory.
-$(ELAB_RUNS): elab-%: $(ELAB_PLUGIN)
+$(ELAB_RUNS): elab-%:
 	@mkdir -p $(ELAB_DIR)
-	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys_read_b$*.log -p '$(call elab_read,$*)' \
-	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_read_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
-	@TMPDIR=/tmp yosys -q -m $(ELAB_PLUGIN) -l $(ELAB_DIR)/yosys_b$*.log -p '$(call elab_check,$*)' \
+	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/yosys_b$*.log -p '$(call elab_script,$*)' \
 	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
-	@rm -f $(ELAB_DIR)/build$*.il
-	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt) $$(grep -E '^Cut ' $(ELAB_DIR)/yosys_b$*.log)"
+	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt)"
 
 # LOAD BESIDE JOBS (outside the per-landing CI for its run time)
 load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top

@@ -223,16 +223,16 @@ crossing: $(TARGET_BIN)
 	  echo "crossing: exit $$rc after $$(( $$(date +%s) - start )) s, log $$log"; exit $$rc
 
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py --jobs $(JOBS)
 
 # Every unit runs at the top level, so every unit's mutants run with every landing.
 MUTANT_UNITS := job_mgr seq orth corr_array ls dict_store dma
 
 mutants-ci:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS)
+	python3 dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS)
 
 mutants-eqy:
-	python3 dv/mutants/run.py --eqy-only
+	python3 dv/mutants/run.py --jobs $(JOBS) --eqy-only
 
 clean:
 	rm -rf build/tb build/lint build/elab

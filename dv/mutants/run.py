@@ -10,12 +10,15 @@ condition or a struct field are compiled together into one copy per
 testbench, each behind a run-time selector (+MUTANT=<number>) that exists
 only in that copy. The copy also runs once with no mutant selected, and
 must pass, so a broken rewrite cannot pass for a kill. Other rows, such as
-continuation lines, get a copy and a build of their own.
+continuation lines, get a copy and a build of their own. A mutant's run ends
+at its first failed check (+STOP_ON_FAIL); only a survivor runs the whole test.
 
 A survivor with an equivalence proof (dv/mutants/eqy/<id>.eqy) is run through
 eqy against a copy of its file that holds the mutated line, and counts as
-proved-equivalent only when eqy reports the designs equivalent. --eqy-only
-runs the proofs without the simulations.
+proved-equivalent only when eqy reports the designs equivalent. A proof that
+fails, times out or ends undecided leaves the row failed. Proofs start beside
+the simulations, one core each. --eqy-only runs the proofs without the
+simulations.
 """
 import argparse
 import concurrent.futures
@@ -35,7 +38,7 @@ PROOFS = os.path.join(ROOT, "dv", "mutants", "eqy")
 PROOF_REASONS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
 PROOF_WORK = os.path.join(ROOT, "build", "eqy")
 SELECTOR = "omp_pkg::omp_mutant_active"
-TOP_CYCLE_LIMIT = 600000
+TOP_CYCLE_LIMIT = 250000
 SELECTOR_DECL = """
   // MUTANT SELECTOR
   // This copy only: deliberate test bugs are switched on by +MUTANT=<number>.
@@ -161,11 +164,16 @@ def run_once(tree, test, kind, rest, mutant, log, timeout):
                    f"PLUSARGS={plusarg}"]
     else:
         build, test_name = rest.split(":")
-        # The unmutated random test of build 1 ends near 72,000 cycles, so a mutant that hangs
-        # meets the testbench's cycle watchdog long before the wall-clock limit.
+        # The longest unmutated top-level run of the table, scrub_extent on build 1, ends near
+        # 110,000 cycles and random near 80,000, so a mutant that hangs meets the testbench's
+        # cycle watchdog long before the wall-clock limit. The unmutated runs get the same
+        # limit, so a test that outgrows it fails the run instead of passing for a kill.
         command = [os.path.join(tree, f"build/tb/build{build}/Vomp_tb_top"), f"+TEST={test_name}",
                    "+SEED=1", "+verilator+seed+1", "+verilator+rand+reset+2",
                    f"+TIMEOUT={TOP_CYCLE_LIMIT}", plusarg]
+        # A mutant run ends at its first failed check; only a survivor needs the whole test.
+        if mutant != 0:
+            command.append("+STOP_ON_FAIL")
     with open(log, "w") as out:
         try:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -222,10 +230,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only these units")
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="cores to use; builds take two each")
     parser.add_argument("--eqy-only", action="store_true",
                         help="run the equivalence proofs only, as if every proved row survived")
-    parser.add_argument("--eqy-timeout", type=int, default=900)
+    parser.add_argument("--eqy-timeout", type=int, default=1800)
     args = parser.parse_args()
     rows = read_tsv(TABLE)
     if not rows:
@@ -277,10 +286,16 @@ def main():
         tree = single.get(row["id"], shared.get(key))
         runs_of.setdefault(key, []).append((row["id"], tree, row["test"], number(row)))
     base_ok = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as builders, \
+    proofs = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builders, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
         builds = {builders.submit(build_bench, tree, bench, os.path.join(tree, "build.log")): key
                   for key, tree, bench in jobs if key in runs_of}
+        # Proofs start beside the builds, one core each, and count only for rows that survive.
+        os.makedirs(PROOF_WORK, exist_ok=True)
+        for row in rows:
+            if proof_file(row) and row["id"] not in outcome:
+                proofs[row["id"]] = runners.submit(prove, row, 1, args.eqy_timeout)
         runs = {}
         for future in concurrent.futures.as_completed(builds):
             key = builds[future]
@@ -309,15 +324,22 @@ def main():
                 and not base_ok.get((bench, row["test"]), False):
             outcome[row["id"]] = "base-failed"
 
+    for name, future in proofs.items():
+        if outcome.get(name) == "survived":
+            outcome[name] = future.result()
+
     return report(rows, outcome, single, base_ok, waived, reasons, args)
 
 
 def report(rows, outcome, single, base_ok, waived, reasons, args):
     # PROOFS
+    # Survivors whose proof did not run beside the simulations (--eqy-only) run it here.
     os.makedirs(PROOF_WORK, exist_ok=True)
-    for row in rows:
-        if outcome.get(row["id"]) == "survived" and proof_file(row):
-            outcome[row["id"]] = prove(row, args.jobs, args.eqy_timeout)
+    todo = [row for row in rows if outcome.get(row["id"]) == "survived" and proof_file(row)]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as provers:
+        results = {row["id"]: provers.submit(prove, row, 1, args.eqy_timeout) for row in todo}
+    for name, future in results.items():
+        outcome[name] = future.result()
 
     # REPORT
     counts = {}

@@ -4,6 +4,7 @@ package omp_tb_pkg;
   int unsigned checks_passed = 0;
   int unsigned checks_failed = 0;
   int unsigned fail_print_limit = 50;
+  bit stop_on_fail = 1'b0;  // +STOP_ON_FAIL, used by the mutant runs
 
   // Set when the testbench first asserts reset. Before that the design runs from its
   // random power-up state, so the bus models stay in reset and no reset check is judged.
@@ -13,6 +14,10 @@ package omp_tb_pkg;
     checks_failed++;
     if (checks_failed <= fail_print_limit) $display("FAIL %0t: %s", $time, what);
     else if (checks_failed == fail_print_limit + 1) $display("FAIL further failures not printed");
+    if (stop_on_fail) begin
+      summary();
+      $fatal(1, "stopped at the first failed check");
+    end
   endfunction
 
   function automatic void check(bit ok, string what);

@@ -120,6 +120,7 @@ module omp_tb_top
     if (!$value$plusargs("TEST=%s", test)) test = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("FAIL_LIMIT=%d", fail_print_limit));
+    stop_on_fail = $test$plusargs("STOP_ON_FAIL");
     void'($urandom(seed));
     $display("test %s, seed %0d, build %0d: LANES %0d K_MAX %0d M_MAX %0d N_MAX %0d", test, seed,
              BUILD, Cfg.lanes, Cfg.k_max, Cfg.m_max, Cfg.n_max);

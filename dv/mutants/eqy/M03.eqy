@@ -21,6 +21,15 @@ gold-nomatch issue
 gold-nomatch u_beats.in_*
 gold-nomatch u_beats.push
 
+# Each signal's bits share one partition, and one SAT induction step settles most of them, so
+# PDR runs only where the reset value of pend_header_q matters.
+[partition *]
+merge * \1
+
+[strategy sat]
+use sat
+depth 1
+
 [strategy pdr]
 use sby
 engine abc pdr

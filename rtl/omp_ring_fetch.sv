@@ -58,7 +58,7 @@ module omp_ring_fetch
 
     // dictionary slots
     input  omp_slot_info_t [1:0] slot_info_i,
-    input  logic                 load_start_i,
+    input  logic                 load_accept_i,
     input  logic                 load_slot_i,
     output logic           [1:0] slot_use_o,
 
@@ -294,7 +294,7 @@ module omp_ring_fetch
       .pilot_done_valid_i(pilot_done_valid_i),
       .pilot_done_resp_i (pilot_done_resp_i),
       .slot_info_i       (slot_info_i),
-      .load_start_i      (load_start_i),
+      .load_accept_i     (load_accept_i),
       .load_slot_i       (load_slot_i),
       .free_valid_i      (free_valid),
       .free_place_i      (free_place),
@@ -604,8 +604,45 @@ module omp_ring_fetch
   assign kill_ring_idx_o = kill_idx_q;
   assign rec_valid_o = rec_valid;
 
+  // ASSERTION TERMS
+  // The sequencer frees the pilot buffer before the job's done unless the job was killed, so
+  // a done never finds the buffer still held by its own job with no other reason to let it
+  // go. The release on a done is kept for a sequencer that breaks this rule.
+  logic done_holds_buffer;
+  logic held_twice;  // a job in a place and in the done record at once
+
+  assign done_holds_buffer = buffer_busy && done_take && done_match[buffer_place]
+      && !retire[buffer_place]
+      && !(kill_ends && accepted[buffer_place] && (ring_idx_q[buffer_place] == kill_idx_q))
+      && !(pilot_free_i && buffer_handed);
+
+  always_comb begin
+    held_twice = 1'b0;
+    for (int p = 0; p < Places; p++) begin
+      if (valid[p] && rec_valid && (rec_o.ring_idx == ring_idx_q[p])) begin
+        held_twice = 1'b1;
+      end
+    end
+  end
+
   // ASSERTIONS
+  // Formal tools read this file with SYNTHESIS defined, so their checks stand apart.
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assert (!done_holds_buffer);
+      assert (!held_twice);
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
+  a_job_held_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !held_twice);
+
+  a_done_after_pilots_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_holds_buffer);
+
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o && !job_ready_i && !retire[offer_place_q] |=> job_valid_o

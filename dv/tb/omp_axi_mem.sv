@@ -265,6 +265,72 @@ module omp_axi_mem
     fail({"AXI ", what});
   endfunction
 
+  // BEAT ERRORS
+  // An error aimed at one beat of a read burst, whatever its address. The burst is chosen by
+  // its place among the bursts of one ID accepted after the call (0 for the next one), and
+  // a negative beat counts from the end of the burst (-1 for the last beat).
+  typedef struct {
+    logic [3:0]      id;
+    int unsigned     burst;     // place among the bursts of the ID since reset
+    int              beat;
+    logic [1:0]      resp;
+    bit              placed;
+    longint unsigned order;     // read order of the burst it landed on
+  } beat_error_t;
+
+  beat_error_t beat_errors[$];
+  int unsigned id_reads[16] = '{default: 0};  // read bursts accepted per ID
+  int unsigned id_beats[16] = '{default: 0};  // read beats taken per ID
+  int unsigned error_beats_sent = 0;  // beats taken with SLVERR or DECERR, from any cause
+
+  function automatic void add_beat_error(logic [3:0] id, int unsigned burst, int beat,
+                                         logic [1:0] resp);
+    beat_error_t error;
+    error.id = id;
+    error.burst = id_reads[id] + burst;
+    error.beat = beat;
+    error.resp = resp;
+    error.placed = 1'b0;
+    error.order = 0;
+    beat_errors.push_back(error);
+  endfunction
+
+  function automatic void clear_beat_errors();
+    beat_errors.delete();
+  endfunction
+
+  // Count of beat errors that found their burst.
+  function automatic int unsigned beat_errors_placed();
+    int unsigned count = 0;
+    foreach (beat_errors[i]) if (beat_errors[i].placed) count++;
+    return count;
+  endfunction
+
+  function automatic void place_beat_errors(logic [3:0] id, int unsigned len,
+                                            longint unsigned order);
+    foreach (beat_errors[i]) begin
+      if (!beat_errors[i].placed && beat_errors[i].id == id && beat_errors[i].burst == id_reads[id])
+      begin
+        beat_errors[i].placed = 1'b1;
+        beat_errors[i].order = order;
+        if (beat_errors[i].beat < 0) beat_errors[i].beat += int'(len) + 1;
+      end
+    end
+    id_reads[id]++;
+  endfunction
+
+  function automatic logic [1:0] beat_error_of(longint unsigned order, int unsigned beat);
+    foreach (beat_errors[i])
+    if (beat_errors[i].placed && beat_errors[i].order == order && beat_errors[i].beat == int'(beat))
+      return beat_errors[i].resp;
+    return RespOkay;
+  endfunction
+
+  function automatic void count_read_beat(logic [3:0] id, logic [1:0] resp);
+    id_beats[id]++;
+    if (resp inside {RespSlverr, RespDecerr}) error_beats_sent++;
+  endfunction
+
   // READ CHANNELS
   typedef struct {
     logic [3:0]      id;
@@ -318,6 +384,7 @@ module omp_axi_mem
 
       // R beat taken
       if (rsp_o.r_valid && req_i.r_ready) begin
+        count_read_beat(rsp_o.r.id, rsp_o.r.resp);
         index = find_read(active_order);
         reads[index].beat++;
         if (reads[index].beat > reads[index].len) begin
@@ -339,6 +406,7 @@ module omp_axi_mem
             delay_of(burst.addr, burst.len, 1'b0);
         burst.order = read_order++;
         burst.armed = burst_hits(burst.addr, burst.len, 1'b0);
+        place_beat_errors(burst.id, burst.len, burst.order);
         note(AxiEventAr, burst.id, burst.addr, RespOkay);
         reads.push_back(burst);
         reads_issued++;
@@ -370,6 +438,7 @@ module omp_axi_mem
             if (resp == RespOkay && reads[index].armed)
               resp = error_of(beat_addr + longint'(b), 1'b0);
           end
+          if (resp == RespOkay) resp = beat_error_of(reads[index].order, reads[index].beat);
           active_order = reads[index].order;
           active_valid = 1'b1;
           rsp_o.r_valid <= 1'b1;

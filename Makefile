@@ -10,6 +10,7 @@ FULL_TESTS += fill_beside_jobs load_refused scrub_extent
 FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
 FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 FULL_TESTS += pilot_address_checks
+FULL_TESTS += refused_load_race burst_pilot_errors burst_load_errors burst_write_errors
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.

@@ -109,6 +109,7 @@ module omp_tb_top
     `include "omp_tb_dict.svh"
     `include "omp_tb_errors.svh"
     `include "omp_tb_mutkill.svh"
+    `include "omp_tb_bursts.svh"
   endclass
 
   omp_tb_env env;
@@ -194,6 +195,10 @@ module omp_tb_top
       "result_backpressure": env.test_result_backpressure();
       "reset_traffic": env.test_reset_traffic();
       "pilot_address_checks": env.test_pilot_address_checks();
+      "refused_load_race": env.test_refused_load_race();
+      "burst_pilot_errors": env.test_burst_pilot_errors();
+      "burst_load_errors": env.test_burst_load_errors();
+      "burst_write_errors": env.test_burst_write_errors();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

@@ -109,6 +109,8 @@ task race_while_loading(int signed offset, int signed from_check);
   u_apb.write(RegLoadCtrl, LoadCtrlStart, 1'b1);
   u_apb.read_check(RegLoadStatus, LoadBusy | (1 << 8), 32'h10F, {
                    what, ": LOAD_STATUS after the refused start"});
+  u_apb.read_check(RegSlot0State, SlotValid, 32'h3, {what, ": SLOT0_STATE after the START"});
+  u_apb.read_check(RegSlot1State, SlotLoading, 32'h3, {what, ": SLOT1_STATE after the START"});
   check_eq(u_mem.id_beats[AxiIdLoad] - beats_before, 0, {
            what, ": load data arrived before the refused start"});
   run_until(0, 1'b1);
@@ -303,11 +305,21 @@ task load_bursts(output longint unsigned ar_at[$], output longint unsigned last_
   end
 endtask
 
-// Polls LOAD_STATUS back to back, so the end is seen within a few cycles.
+// Polls LOAD_STATUS back to back, so the end is seen within a few cycles. CNT_AXI_ERRORS
+// must not move before the load's last beat.
 task wait_load_end(output logic [31:0] status, output int unsigned beats_at_end,
-                   input int unsigned beats_before);
+                   input int unsigned beats_before, input string what);
+  logic [31:0] axi_errors;
   longint unsigned start = cycle;
   do begin
+    u_apb.peek(RegCntAxiErrors, axi_errors);
+    if (axi_errors != counter_start[4] && u_mem.id_beats[AxiIdLoad] - beats_before < BurstLoadBeats)
+      fail($sformatf(
+           "%s: CNT_AXI_ERRORS rose with %0d of %0d load beats read",
+           what,
+           u_mem.id_beats[AxiIdLoad] - beats_before,
+           BurstLoadBeats
+           ));
     u_apb.peek(RegLoadStatus, status);
     beats_at_end = u_mem.id_beats[AxiIdLoad] - beats_before;
     if (cycle - start > 400_000) begin
@@ -369,7 +381,7 @@ task load_burst_case(load_error_t errors[$], bit last_of_load, int overlap, stri
   slot_state[1] = SlotLoading;
   submit_healthy(0, 3);
   doorbell();
-  wait_load_end(status, beats_at_end, beats_before);
+  wait_load_end(status, beats_at_end, beats_before, what);
   check_eq(status, LoadReadError | (1 << 8), {what, ": LOAD_STATUS"});
   check_eq(beats_at_end, BurstLoadBeats, {what, ": load beats read when the load ended"});
   check_eq(u_mem.error_beats_sent - errors_before, armed, {what, ": error beats sent"});
@@ -544,8 +556,10 @@ task completion_overlap_case(logic [1:0] resp);
   entry_aw  = first_event(AxiEventAw, cq_entry(first.pos), cq_entry(first.pos) + 15);
   entry_b   = first_event(AxiEventB, cq_entry(first.pos), cq_entry(first.pos) + 15);
   result_aw = first_event(AxiEventAw, second.result_addr, result_end(second));
-  $display("%s: completion AW %0d, its B %0d, next result AW %0d (%s)", what, entry_aw, entry_b,
-           result_aw, result_aw < entry_b ? "during the completion write" : "held until its B");
+  if (result_aw < entry_b) $display("%s: next result written during the completion write", what);
+  else $display("%s: next result write held until the completion response", what);
+  $display("%s: completion AW %0d, its B %0d, next result AW %0d", what, entry_aw, entry_b,
+           result_aw);
   check(entry_b > entry_aw + span, {what, ": completion response not held past the next result"});
   check_admission(job_last_response(first, 1'b1), first.pos, what);
   check_error_irq(1'b1, what);

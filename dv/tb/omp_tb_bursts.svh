@@ -430,7 +430,9 @@ task test_burst_load_errors();
       -1, "four beats of burst 3");
   load_burst_case('{'{0, 10, RespDecerr}, '{1, 10, RespSlverr}}, 1'b0, 0,
                   "both outstanding bursts");
-  load_burst_case('{'{4, 20, RespSlverr}}, 1'b0, 4, "burst 4, burst 5 outstanding and clean");
+  // The first two bursts are issued together, before either has data.
+  load_burst_case('{'{0, 20, RespSlverr}}, 1'b0, 0, "burst 0, burst 1 outstanding and clean");
+  load_burst_case('{'{1, 20, RespDecerr}}, 1'b0, 0, "burst 1, burst 0 outstanding and clean");
   load_random_dictionary(1, 16, Cfg.lanes);
   submit_healthy(1, 2);
   submit_healthy(0, 2);

@@ -11,10 +11,14 @@ FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefet
 FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 FULL_TESTS += pilot_address_checks
 FULL_TESTS += full_ring lone_write_errors watchdog_prefetched slot_events
+FULL_TESTS += refused_load_race burst_pilot_errors burst_load_errors burst_write_errors
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
+LANES32_TESTS += fuzz-seed4
 # Runs named <test>-seed<N> repeat a test of the default build on seed N.
 SEED_RUNS := random-seed2
+# The random fault test runs on two fixed seeds.
+SEED_RUNS += fuzz-seed1 fuzz-seed2
 SEED ?= 1
 JOBS ?= 8
 RUN_TIMEOUT ?= 1200
@@ -52,7 +56,7 @@ TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
-.PHONY: load-beside-jobs
+.PHONY: load-beside-jobs fuzz-seeds fuzz-seeds-summary
 .PHONY: $(TEST_RUNS)
 
 all: lint test elab
@@ -192,7 +196,9 @@ coverage-report:
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default
 # build reads omp_top itself; the others go through the lint top, which picks the build.
-# Each run holds about 6 GB, so at most ELAB_JOBS run at once.
+# read_slang flattens the design and lowers every process itself, so instead of a second proc
+# (and its opt_expr) the run asserts that no process is left. Each run holds about 6 GB,
+# so at most ELAB_JOBS run at once.
 ELAB_JOBS ?= 2
 ELAB_RUNS := $(foreach b,$(BUILDS),elab-$(b))
 .PHONY: $(ELAB_RUNS)
@@ -200,7 +206,8 @@ ELAB_RUNS := $(foreach b,$(BUILDS),elab-$(b))
 elab_top = $(if $(filter $(1),$(DEFAULT_BUILD)),--top omp_top,-G BUILD=$(1) --top omp_lint_top dv/lint/omp_lint_top.sv)
 elab_script = read_verilog -lib $(MACRO_MODELS); \
 	read_slang -D SYNTHESIS -f $(RTL_F) $(call elab_top,$(1)); \
-	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); proc; check -assert; \
+	hierarchy -top $(if $(filter $(1),$(DEFAULT_BUILD)),omp_top,omp_lint_top); select -assert-none p:*; \
+	check -assert; \
 	tee -o $(ELAB_DIR)/latches_b$(1).txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*; \
 	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH*
 
@@ -220,6 +227,40 @@ load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$dir/load_beside_jobs.log 2>&1; \
 	  rc=$$?; grep -E '^load beside jobs|^[0-9]+ passed, [0-9]+ failed$$' $$dir/load_beside_jobs.log; \
 	  exit $$rc
+
+# RANDOM SEEDS (outside the per-landing CI for its run time)
+# The random fault test and the random test of every build run on FUZZ_SEEDS seeds from
+# FUZZ_FIRST_SEED, up to JOBS at a time, seed by seed so that a stopped run has covered
+# every build alike. The summary counts the runs that left an exit code.
+FUZZ_SEEDS ?= 32
+FUZZ_FIRST_SEED ?= 1
+FUZZ_TESTS := fuzz random
+FUZZ_SEED_LIST = $(shell seq $(FUZZ_FIRST_SEED) $$(( $(FUZZ_FIRST_SEED) + $(FUZZ_SEEDS) - 1 )))
+
+fuzz-seeds: $(TB_BINS)
+	@for s in $(FUZZ_SEED_LIST); do for b in $(BUILDS); do for t in $(FUZZ_TESTS); do \
+	  echo "$$b $$t $$s"; done; done; done | \
+	  xargs -P $(JOBS) -L 1 sh -c 'dir=$(TB_DIR)/build$$0/seeds; mkdir -p $$dir; \
+	    timeout $(RUN_TIMEOUT) $(TB_DIR)/build$$0/Vomp_tb_top +TEST=$$1 +SEED=$$2 \
+	      +verilator+seed+$$2 +verilator+rand+reset+2 > $$dir/$$1-$$2.log 2>&1; \
+	    echo $$? > $$dir/$$1-$$2.rc'
+	@$(MAKE) --no-print-directory fuzz-seeds-summary
+
+fuzz-seeds-summary:
+	@status=0; for b in $(BUILDS); do \
+	  seeds=""; checked=0; failed=0; list=""; \
+	  for t in $(FUZZ_TESTS); do runs=0; for s in $(FUZZ_SEED_LIST); do \
+	    dir=$(TB_DIR)/build$$b/seeds; [ -f $$dir/$$t-$$s.rc ] || continue; \
+	    runs=$$((runs + 1)); rc=$$(cat $$dir/$$t-$$s.rc); log=$$dir/$$t-$$s.log; \
+	    done_jobs=$$(sed -n 's/^jobs: [0-9]* submitted, \([0-9]*\) completed.*/\1/p' $$log | tail -n 1); \
+	    checked=$$((checked + $${done_jobs:-0})); \
+	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	    if [ "$$rc" != 0 ] || ! [[ "$$line" =~ ' 0 failed' ]]; then \
+	      failed=$$((failed + 1)); list="$$list $$t:$$s"; fi; \
+	  done; seeds="$$seeds $$t $$runs,"; done; \
+	  echo "build $$b: seeds run:$${seeds%,}; $$checked jobs checked; $$failed failed$${list:+ ($${list# })}"; \
+	  [ $$failed = 0 ] || status=1; \
+	done; exit $$status
 
 # NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside the per-landing CI)
 study:
@@ -263,16 +304,44 @@ crossing: $(TARGET_BIN)
 	  echo "crossing: exit $$rc after $$(( $$(date +%s) - start )) s, log $$log"; exit $$rc
 
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py --jobs $(JOBS)
 
 # Every unit runs at the top level, so every unit's mutants run with every landing.
 MUTANT_UNITS := job_mgr seq orth corr_array ls dict_store dma
 
 mutants-ci:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS)
+	python3 dv/mutants/run.py --jobs $(JOBS) --units $(MUTANT_UNITS)
 
 mutants-eqy:
-	python3 dv/mutants/run.py --eqy-only
+	python3 dv/mutants/run.py --jobs $(JOBS) --eqy-only
+
+# FORMAL
+# Every proof must end in PASS. A failed, undecided or timed-out proof fails the target, and
+# its log stays in build/formal/<proof>.
+FORMAL_DIR := build/formal
+FORMAL_PROOFS := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),formal-$(p))
+.PHONY: formal $(FORMAL_RUNS)
+
+formal:
+	@start=$$(date +%s); status=0; \
+	  $(MAKE) --no-print-directory -j$(FORMAL_JOBS) -k $(FORMAL_RUNS) || status=1; \
+	  for p in $(FORMAL_PROOFS); do \
+	    printf '%-10s %s\n' $$p "$$(cat $(FORMAL_DIR)/$$p.result 2>/dev/null || echo 'no result')"; \
+	  done; \
+	  echo "formal: exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
+
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/$*.result
+	@cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d ../../$(FORMAL_DIR)/$* $*.sby \
+	  > ../../$(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	  status=$$(cat ../../$(FORMAL_DIR)/$*/status 2>/dev/null | head -n 1); \
+	  if [ $$rc = 0 ] && [ "$${status%% *}" = PASS ]; then echo PASS > ../../$(FORMAL_DIR)/$*.result; \
+	  else echo "FAIL (exit $$rc, status $${status:-none})" > ../../$(FORMAL_DIR)/$*.result; \
+	    grep -E 'failed assertion|summary|ERROR' ../../$(FORMAL_DIR)/$*.log | tail -n 8; exit 1; fi
 
 clean:
 	rm -rf build/tb build/lint build/elab

@@ -309,6 +309,11 @@ manager, which counts them, logs double-bit errors and decides job status:
 - The dictionary store flags datapath reads with the request's ring index
   (``ecc_valid_o``), and its scrubber reports each write-back and each
   double-bit word with slot, bank and address (``scrub_event_valid_o``).
+  A scrub step reads one row and handles its lowest flagged bank at or
+  above a floor. The row is read again only while a flagged bank remains
+  above the one handled, so a row whose only finding is a double-bit word
+  is read once per pass. A double-bit word below another flagged bank is
+  read again by the next step and is not reported again.
 - The LS unit flags R-store reads of a back substitution with the solving
   job's ring index. The solve reads each off-diagonal entry twice, once
   for each of its two FMA steps, and every read that finds an error in
@@ -326,3 +331,128 @@ manager, which counts them, logs double-bit errors and decides job status:
   if the job goes on. The completion's ``err_src`` names the first error
   that counted (DICT_ECC, QSTORE_ECC or PILOT_ECC). A job killed after such
   an error also reports ECC_UNCORRECTABLE.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each
+harness puts one unit of the default build in an environment of free
+inputs, constrained only by the interface rules of this note, and the
+target fails unless every proof ends in PASS. A bounded proof (BMC) covers
+every input sequence from reset up to its depth. We chose each depth from
+cover statements in the harness, which name the step where the cases that
+matter are first reached. On two cores of a shared and
+busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
+147 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
+assertions that a proof checks inside a module sit under ``FORMAL``
+outside the simulation block, and RAM wrappers elaborate to their macros.
+
+===========  ==========================  ===========  ====================================
+proof        module                      engine       what it proves
+===========  ==========================  ===========  ====================================
+secded       ``omp_secded_enc``,         SMT, 1 step  every data word with no flip decodes
+             ``omp_secded_dec``                       clean, every single flip of the 39-bit
+                                                      codeword is corrected and every double
+                                                      flip is flagged and not corrected
+completer    ``omp_completer``           k-induction  entries in CQ_TAIL order with the
+                                         (unbounded)  taken job's tag, ring index, phase and
+                                                      next sequence number, one entry per
+                                                      job, result writes of support + 1
+                                                      beats before the entry, and progress
+ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order
+             ``omp_job_fetch`` and                    with their own tags, the job at
+             ``omp_job_handoff``                      CQ_TAIL is always held somewhere and
+                                                      never twice, slot ownership, pilot
+                                                      buffer release, and progress
+dma_rd       ``omp_dma_rd`` with         BMC, 14      read limits, routing and beat counts
+             ``omp_dma_split``
+===========  ==========================  ===========  ====================================
+
+The SECDED harness has no state, so one step covers every input.
+
+The rules that can be stated inside a module also run in simulation as
+assertions at the end of that module: ``a_done_after_pilots_freed`` and
+``a_job_held_once`` (``omp_ring_fetch``), ``a_tail_job_held``
+(``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``
+and ``a_take_starts_write`` (``omp_completer``), ``a_write_slot_free``
+(``omp_dict_loader``), ``a_reads_limit``, ``a_load_reads_limit``,
+``a_job_read_finds_slot`` and ``a_beat_in_request`` (``omp_dma_rd``), and
+``a_flags_exclusive`` and ``a_corrected_one_bit`` (``omp_secded_dec``).
+Rules that need the harness's view of the environment, such as tags and
+beats per ID, are checked in simulation by the testbench scoreboard.
+
+The completer harness offers the job at CQ_TAIL from the retire table or
+as a done record, never both, and answers writes with free ready and done
+timing. A result write must carry exactly support + 1 beats with ``last``
+on the final one, and an entry write one beat. For progress, a job ready
+at the tail is taken in the cycle the completer is idle, its first write
+request follows in the next cycle, and CQ_TAIL moves in the cycle of the
+entry write's done. The entry write request of a killed or failed job
+thus follows one cycle after the job is taken, and the rest is the
+response time of the write itself.
+The proof closes by k-induction at depth 12 with invariants that tie the
+harness to the completer's state and its beat FIFO.
+
+The ring-fetch harness models the DMA clients (four descriptor beats, then
+the done), a sequencer that accepts at most two jobs, gives each done in
+acceptance order only after the job's pilots were freed or the job was
+killed, and answers a kill at most once, and a completer that takes the
+job at CQ_TAIL as ``omp_completer`` does and holds it for a free time.
+Descriptors carry their ring index as the tag, and a free choice breaks
+one field, M, N, the dictionary ID or the threshold. Slots change state as
+the loader changes them, and a slot counts as written from the first cycle
+of a load in which no job holds it. The harness proves:
+
+- Ordering: the completer takes jobs only at CQ_TAIL, in ring order, each
+  with its own tag (zero after a failed descriptor read), and never one
+  that was not consumed.
+- Nothing lost or duplicated: once consumed, the job at CQ_TAIL is in a
+  place, the retire table, the done record or the completer, and no job is
+  in a place and the done record at once.
+- Slot ownership: a job offered to or running on the array never uses a
+  slot that a load has begun to write. The slot itself shows LOADING from
+  the accepted start on, as ``interface.rst`` requires, while the job
+  finishes on the old contents.
+- Pilot buffer: a done never finds the pilot buffer still held by its own
+  job without another reason to release it in that cycle
+  (``done_holds_buffer`` in ``omp_ring_fetch``). Without the sequencer's
+  rule that a done follows its job's ``pilot_free`` or a kill, the same
+  proof fails at step 15, which shows that the check is not vacuous.
+- Progress: a killed or failed place retires in the cycle its last read
+  response arrives and is in the retire table in the next, and a job ready
+  at CQ_TAIL is taken in the cycle the completer is free. With the
+  completer proof this bounds a killed or failed job at the tail to two
+  cycles from its last AXI response to its entry write request.
+
+An OK job is first taken by the completer at step 17, a killed running job
+at step 17, a second retired job at step 15, and a job is offered while
+its slot is LOADING at step 14, so depth 24 covers these with room for
+backpressure. Two jobs held by the sequencer at once are first reached
+at step 24, just past the depth, so interleavings that need them are left
+to simulation. Depth 28 would take several minutes, against a budget of
+about four for the whole target.
+
+The DMA harness answers AR with free ready and R with beats of a free
+client ID that has a burst outstanding, oldest burst of that ID first,
+with ``last`` on its final beat, so IDs interleave freely. Clients keep a
+request stable until it is taken. A descriptor read is four beats on a
+64-byte boundary, a pilot read at most M_MAX / 4 beats and a load request
+at most two full bursts. R data carries its ID in its low bits. The proof
+shows:
+
+- At most 8 bursts are outstanding on the bus, at most 2 of them loads,
+  at most one descriptor burst and two pilot bursts, and a descriptor or
+  pilot burst waiting for AR always finds a free read place.
+- Every beat a client receives lies inside its request, the last one is
+  marked, the done comes only after all of them, and a client never gets
+  more beats than R brought for its ID, so no beat is lost, duplicated or
+  given to another client. Descriptor and pilot beats carry their own ID.
+
+Load credit is used up at step 6, two load bursts are outstanding beside a
+descriptor and a pilot burst at step 9, and a load request of more than
+one beat is done at step 13, so depth 14 reaches these. A load buffer
+that fills with 128 beats needs over 128 steps and is left to simulation,
+as are requests longer than two bursts. The load buffer RAM elaborates
+to its register-file macro, which the proof treats as a black box with
+free read data, so load beat data is not covered.
+

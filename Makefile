@@ -81,9 +81,11 @@ $(LINT_RUNS): lint-%:
 	exit $$status
 
 # TEST
-# The default build is instrumented for line, branch and user coverage, and every run of it
-# writes its own data file beside its log. COV_FLAGS= builds it plain.
-COV_FLAGS ?= --coverage-line --coverage-user
+# make test builds every testbench plain. make coverage builds the default build again in its
+# own folder, instrumented for line, branch and user coverage, and every run of that build
+# writes its own data file beside its log.
+COV_ON_FLAGS := --coverage-line --coverage-user
+COV_FLAGS ?=
 COV_CPP := dv/coverage/omp_cov_exit.cpp
 COV_VLT := dv/coverage/tb_off.vlt
 cov_on = $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS)))
@@ -166,7 +168,9 @@ test-summary:
 
 # COVERAGE
 # Line and branch figures of the RTL and the test plan's cover points, from the data files
-# of the default build's runs. A run that is missing or older than the testbench runs first.
+# of the instrumented default build's runs. A run that is missing or older than the testbench
+# runs first.
+COV_TB_DIR := build/cov
 COV_DIR := $(TB_DIR)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_RCS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),$(TB_DIR)/build$(DEFAULT_BUILD)/$(t).rc)
@@ -175,8 +179,9 @@ COV_DATS := $(COV_RCS:.rc=.dat)
 .PHONY: coverage coverage-report
 
 coverage:
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RCS); \
-	  $(MAKE) --no-print-directory coverage-report
+	@$(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" -j$(JOBS) -k \
+	  $(subst $(TB_DIR)/,$(COV_TB_DIR)/,$(COV_RCS)); \
+	  $(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" coverage-report
 
 $(COV_RCS): $(TB_DIR)/build$(DEFAULT_BUILD)/%.rc: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	@$(MAKE) --no-print-directory run-$(DEFAULT_BUILD)-$*

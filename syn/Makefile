@@ -25,7 +25,7 @@ FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 	SYNTH_SCRIPT=$(SYNTH_SCRIPT) \
 	$(if $(filter-out 0,$(BUILD)),VERILOG_TOP_PARAMS='Cfg omp_pkg::build_cfg($(BUILD))') $(FLOW_ARGS)
 
-.PHONY: synth synth-unit ram-check clean
+.PHONY: synth synth-unit ram-check pnr clean
 
 # SYNTHESIS AND TIMING
 # $(1) is the top module. The report must hold every section, or the run counts as failed.
@@ -69,6 +69,27 @@ ram-check:
 	  $(addprefix $(ROOT)/,$(shell cat $(SYN_DIR)/models/models.f))
 	@vvp -n $(WORK)/ram_check/sim | tee $(WORK)/ram_check/sim.log | tail -n 6
 	@grep -qE '^[0-9]+ passed, 0 failed$$' $(WORK)/ram_check/sim.log
+
+# PLACE AND ROUTE
+# The block is laid out unit by unit. Units past about 40,000 cells run at the smallest
+# build that keeps their structure. Runs go small to large, the lane last.
+PNR_RUNS ?= omp_job_mgr:0 omp_dma:0 omp_seq:0 omp_orth:0 omp_argmax_tree:1 \
+	omp_adder_tree:1 omp_dict_store:1 omp_ls:3 omp_lane:0
+PNR_CORES ?= 3
+
+pnr:
+ifeq ($(UNIT),)
+	@status=0; for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$${run%%:*} BUILD=$${run##*:} PNR_CORES=$(PNR_CORES) \
+	    || status=1; \
+	done; exit $$status
+else
+	$(call synth_run,$(UNIT))
+	@echo "== layout of $(UNIT), build $(BUILD), logs in $(WORK)/logs/asap7/$(UNIT)/$(VARIANT)"
+	@$(FLOW) DESIGN_NAME=$(UNIT) NUM_CORES=$(PNR_CORES) finish > $(WORK)/pnr_$(UNIT)_$(VARIANT).log 2>&1 \
+	  || { tail -n 30 $(WORK)/pnr_$(UNIT)_$(VARIANT).log; exit 1; }
+	@python3 $(SYN_DIR)/pnr_check.py $(WORK) $(UNIT) $(VARIANT)
+endif
 
 clean:
 	rm -rf $(WORK)

@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Pass or fail one routed unit from the flow's own reports, logs and metrics."""
+
+import json
+import pathlib
+import re
+import sys
+
+
+def fail(problems, text):
+    problems.append(text)
+
+
+def read(path, problems):
+    if not path.is_file() or path.stat().st_size == 0:
+        fail(problems, f"missing report: {path}")
+        return None
+    return path.read_text(errors="replace")
+
+
+def section(report, title):
+    # The flow writes each report under a title line between two rules.
+    match = re.search(r"^finish " + re.escape(title) + r"\n-+\n(.*?)(?=\n=+\n|\Z)", report,
+                      re.S | re.M)
+    return match.group(1) if match else None
+
+
+def worst_path(report, title, problems):
+    body = section(report, title)
+    if body is None:
+        fail(problems, f"missing report section: finish {title}")
+        return None
+    slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", body, re.M)
+    corner = re.search(r"^Corner: (\S+)", body, re.M)
+    if not slack or not corner:
+        fail(problems, f"no worst path in section: finish {title}")
+        return None
+    return float(slack.group(1)), corner.group(1)
+
+
+def count(report, title, label, problems):
+    body = section(report, title)
+    match = re.search(r"^" + label + r" (\d+)\s*$", body or "", re.M)
+    if not match:
+        fail(problems, f"missing report section: finish {title}")
+        return None
+    return int(match.group(1))
+
+
+def main():
+    work, unit, variant = sys.argv[1:4]
+    reports = pathlib.Path(work, "reports", "asap7", unit, variant)
+    logs = pathlib.Path(work, "logs", "asap7", unit, variant)
+    problems = []
+
+    # ROUTING
+    route_log = read(logs / "5_2_route.log", problems) or ""
+    drc_counts = re.findall(r"Number of violations = (\d+)", route_log)
+    if not drc_counts:
+        fail(problems, "no violation count in the detailed router's log")
+        drc = None
+    else:
+        drc = int(drc_counts[-1])
+    drc_report = reports / "5_route_drc.rpt"
+    if not drc_report.is_file():
+        fail(problems, f"missing report: {drc_report}")
+    elif drc_report.read_text(errors="replace").count("violation type") != (drc or 0):
+        fail(problems, "router DRC report and router log disagree")
+    if "unrouted" in route_log.lower():
+        fail(problems, "the router left unrouted nets")
+
+    # TIMING
+    report = read(reports / "6_finish.rpt", problems) or ""
+    setup = worst_path(report, "report_checks -path_delay max", problems)
+    hold = worst_path(report, "report_checks -path_delay min", problems)
+    setup_count = count(report, "setup_violation_count", "setup violation count", problems)
+    hold_count = count(report, "hold_violation_count", "hold violation count", problems)
+
+    # SIZE
+    metrics = {}
+    metrics_file = logs / "6_report.json"
+    if read(metrics_file, problems) is not None:
+        metrics = json.loads(metrics_file.read_text())
+    keys = {
+        "cells": "finish__design__instance__count__stdcell",
+        "area": "finish__design__instance__area",
+        "macros": "finish__design__instance__count__macros",
+        "util": "finish__design__instance__utilization",
+    }
+    size = {}
+    for name, key in keys.items():
+        if key not in metrics:
+            fail(problems, f"missing metric: {key}")
+        size[name] = metrics.get(key)
+
+    # RUN TIME AND MEMORY
+    elapsed = 0.0
+    peak = 0
+    for log in sorted(logs.glob("*.log")):
+        for minutes, seconds, memory in re.findall(
+                r"Elapsed time: (?:(\d+):)?(\d+:\d+\.\d+|\d+\.\d+)\[h:\]min:sec\..*?Peak memory: (\d+)KB",
+                log.read_text(errors="replace")):
+            parts = [float(part) for part in seconds.split(":")]
+            step = parts[-1] + (parts[0] * 60 if len(parts) > 1 else 0)
+            elapsed += step + (float(minutes) * 3600 if minutes else 0)
+            peak = max(peak, int(memory))
+
+    # VERDICT
+    if setup and setup[0] < 0:
+        fail(problems, f"negative setup slack {setup[0]} ps at {setup[1]}")
+    if hold and hold[0] < 0:
+        fail(problems, f"negative hold slack {hold[0]} ps at {hold[1]}")
+    if setup_count:
+        fail(problems, f"{setup_count} setup violations")
+    if hold_count:
+        fail(problems, f"{hold_count} hold violations")
+    if drc:
+        fail(problems, f"{drc} router DRC violations")
+
+    def show(value, unit_text=""):
+        return "missing" if value is None else f"{value}{unit_text}"
+
+    print(f"unit {unit}, {variant}")
+    print(f"cells {show(size['cells'])}, area {show(size['area'])} um2, "
+          f"macros {show(size['macros'])}, utilization {show(size['util'])}")
+    print(f"worst setup slack {show(setup and setup[0], ' ps')} at {show(setup and setup[1])}, "
+          f"worst hold slack {show(hold and hold[0], ' ps')} at {show(hold and hold[1])}")
+    print(f"router DRC violations {show(drc)}")
+    print(f"flow steps {elapsed / 60:.1f} min, peak memory {peak / 1e6:.2f} GB")
+    for problem in problems:
+        print(f"FAIL: {problem}")
+    print("pnr check: " + ("FAILED" if problems else "passed"))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

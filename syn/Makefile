@@ -77,6 +77,12 @@ PNR_RUNS ?= omp_job_mgr:0 omp_dma:0 omp_seq:0 omp_orth:0 omp_argmax_tree:1 \
 	omp_adder_tree:1 omp_dict_store:1 omp_ls:3 omp_lane:0
 PNR_CORES ?= 3
 
+# The trees take a lane count instead of the configuration struct, so their build is given
+# as the lane count of that build.
+PNR_LANE_UNITS := omp_adder_tree omp_argmax_tree
+pnr: FLOW += $(if $(and $(filter $(UNIT),$(PNR_LANE_UNITS)),$(filter-out 0,$(BUILD))), \
+	VERILOG_TOP_PARAMS='Lanes omp_pkg::build_cfg($(BUILD)).lanes')
+
 pnr:
 ifeq ($(UNIT),)
 	@status=0; for run in $(PNR_RUNS); do \

@@ -73,24 +73,25 @@ ram-check:
 # PLACE AND ROUTE
 # The block is laid out unit by unit. Units past about 40,000 cells run at the smallest
 # build that keeps their structure. Runs go small to large, the lane last.
-PNR_RUNS ?= omp_job_mgr:0 omp_dma:0 omp_seq:0 omp_orth:0 omp_argmax_tree:1 \
-	omp_adder_tree:1 omp_dict_store:1 omp_ls:3 omp_lane:0
+PNR_RUNS ?= omp_argmax_tree:1 omp_dma:0 omp_adder_tree:1 omp_seq:0 omp_job_mgr:0 \
+	omp_orth:0 omp_dict_store:1 omp_ls:3 omp_lane:0
 PNR_CORES ?= 3
 
 # The trees take a lane count instead of the configuration struct, so their build is given
 # as the lane count of that build.
 PNR_LANE_UNITS := omp_adder_tree omp_argmax_tree
-pnr: FLOW += $(if $(and $(filter $(UNIT),$(PNR_LANE_UNITS)),$(filter-out 0,$(BUILD))), \
+PNR_TOP_PARAMS = $(if $(and $(filter $(UNIT),$(PNR_LANE_UNITS)),$(filter-out 0,$(BUILD))), \
 	VERILOG_TOP_PARAMS='Lanes omp_pkg::build_cfg($(BUILD)).lanes')
 
 pnr:
 ifeq ($(UNIT),)
 	@status=0; for run in $(PNR_RUNS); do \
 	  $(MAKE) --no-print-directory pnr UNIT=$${run%%:*} BUILD=$${run##*:} PNR_CORES=$(PNR_CORES) \
-	    || status=1; \
+	    FLOW_ARGS="$(FLOW_ARGS)" || status=1; \
 	done; exit $$status
 else
-	$(call synth_run,$(UNIT))
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) BUILD=$(BUILD) VARIANT=$(VARIANT) \
+	  FLOW_ARGS="$(FLOW_ARGS) $(PNR_TOP_PARAMS)"
 	@echo "== layout of $(UNIT), build $(BUILD), logs in $(WORK)/logs/asap7/$(UNIT)/$(VARIANT)"
 	@$(FLOW) DESIGN_NAME=$(UNIT) NUM_CORES=$(PNR_CORES) finish > $(WORK)/pnr_$(UNIT)_$(VARIANT).log 2>&1 \
 	  || { tail -n 30 $(WORK)/pnr_$(UNIT)_$(VARIANT).log; exit 1; }

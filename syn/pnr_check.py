@@ -97,12 +97,13 @@ def main():
     elapsed = 0.0
     peak = 0
     for log in sorted(logs.glob("*.log")):
-        for minutes, seconds, memory in re.findall(
-                r"Elapsed time: (?:(\d+):)?(\d+:\d+\.\d+|\d+\.\d+)\[h:\]min:sec\..*?Peak memory: (\d+)KB",
+        for clock, memory in re.findall(
+                r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*?Peak memory: (\d+)KB",
                 log.read_text(errors="replace")):
-            parts = [float(part) for part in seconds.split(":")]
-            step = parts[-1] + (parts[0] * 60 if len(parts) > 1 else 0)
-            elapsed += step + (float(minutes) * 3600 if minutes else 0)
+            seconds = 0.0
+            for part in clock.split(":"):
+                seconds = seconds * 60 + float(part)
+            elapsed += seconds
             peak = max(peak, int(memory))
 
     # VERDICT

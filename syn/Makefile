@@ -25,7 +25,7 @@ FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 	SYNTH_SCRIPT=$(SYNTH_SCRIPT) \
 	$(if $(filter-out 0,$(BUILD)),VERILOG_TOP_PARAMS='Cfg omp_pkg::build_cfg($(BUILD))') $(FLOW_ARGS)
 
-.PHONY: synth synth-unit ram-check pnr clean
+.PHONY: synth synth-unit ram-check clean
 
 # SYNTHESIS AND TIMING
 # $(1) is the top module. The report must hold every section, or the run counts as failed.
@@ -76,6 +76,8 @@ ram-check:
 PNR_RUNS ?= omp_argmax_tree:1 omp_dma:0 omp_adder_tree:1 omp_seq:0 omp_job_mgr:0 \
 	omp_orth:0 omp_dict_store:1 omp_ls:3 omp_lane:0
 PNR_CORES ?= 3
+
+.PHONY: pnr
 
 # The trees take a lane count instead of the configuration struct, so their build is given
 # as the lane count of that build.

@@ -109,7 +109,9 @@ module omp_tb_top
     `include "omp_tb_dict.svh"
     `include "omp_tb_errors.svh"
     `include "omp_tb_mutkill.svh"
+    `include "omp_tb_covtests.svh"
     `include "omp_tb_fuzz.svh"
+    `include "omp_tb_bursts.svh"
   endclass
 
   omp_tb_env env;
@@ -121,6 +123,7 @@ module omp_tb_top
     if (!$value$plusargs("TEST=%s", test)) test = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("FAIL_LIMIT=%d", fail_print_limit));
+    stop_on_fail = $test$plusargs("STOP_ON_FAIL");
     void'($urandom(seed));
     $display("test %s, seed %0d, build %0d: LANES %0d K_MAX %0d M_MAX %0d N_MAX %0d", test, seed,
              BUILD, Cfg.lanes, Cfg.k_max, Cfg.m_max, Cfg.n_max);
@@ -195,7 +198,15 @@ module omp_tb_top
       "result_backpressure": env.test_result_backpressure();
       "reset_traffic": env.test_reset_traffic();
       "pilot_address_checks": env.test_pilot_address_checks();
+      "full_ring": env.test_full_ring();
+      "lone_write_errors": env.test_lone_write_errors();
+      "watchdog_prefetched": env.test_watchdog_prefetched();
+      "slot_events": env.test_slot_events();
       "fuzz": env.test_fuzz();
+      "refused_load_race": env.test_refused_load_race();
+      "burst_pilot_errors": env.test_burst_pilot_errors();
+      "burst_load_errors": env.test_burst_load_errors();
+      "burst_write_errors": env.test_burst_write_errors();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

@@ -147,6 +147,7 @@ iteration:
 ``omp_seq_ls``        LS ops built from tree sums, back substitution op
 ``omp_seq_done``      finished jobs, done order, kills and acknowledges
 ====================  ==============================================
+
 A stop verdict or a kill of the array job squashes the slot pipe. The slot
 at the operand stage in that cycle still drives its operands, but its lane
 op is dropped, and so is any write-back of that op's product or

@@ -75,7 +75,7 @@ Review of the landed design
 ---------------------------
 
 The landed job path was read unit by unit, and the top-level tests added
-since then found two more faults (rows 6 and 7).
+since then found more faults (rows 6 to 11).
 
 ======  =====================================================  ==========  ============================================  ========================================
 #       failing case                                           severity    fix                                           covering test
@@ -97,4 +97,19 @@ since then found two more faults (rows 6 and 7).
 7       LOAD_STATUS read in the transfer right after a START   minor       The status reads BUSY, or BAD_SHAPE for a     ``registers_b2b``
         shows the previous load's status.                                  refused shape, from the cycle after the
                                                                            write.
+8       A job checked in the cycle of a START that is then     minor       Only a start that the dictionary store takes  ``refused_load_race`` (refused shape and
+        refused with BAD_SHAPE completes DICT_NOT_READY,                   counts in the descriptor check. The register  refused START while a load runs, landed
+        although no slot changed.                                          file applies the store's shape rule at the    on the check's cycle and 3 cycles either
+                                                                           START write.                                  side)
+9       A burst with several errored beats could count and     minor       The specification counts errored transfers    ``burst_pilot_errors``,
+        log once per beat; the specification did not say.                 and logs one entry per transfer, and a load   ``burst_load_errors``,
+                                                                           reads to its end before READ_ERROR.           ``burst_write_errors``
+10      The scrubber read a double-bit word twice in one step  minor       The scrubber leaves a row at once when its    ``fuzz`` (random fault test); a word
+        and counted it once in CNT_ECC_FATAL.                              last flagged bank holds a double-bit word.    below another flagged bank of its row is
+                                                                                                                         still read twice and counted once (known
+                                                                                                                         issue)
+11      A kill squashed the lane op at the operand stage but   serious     A squash drops the write-back of a lane       ``fuzz-seed4`` on build 1 in
+        not its orthogonalizer write-back, so a product the                result together with its op.                  ``make test`` (the seed that first showed
+        array never computed was written into the working                                                                it), ``abort_sweep``
+        column, the residual or the Q store.
 ======  =====================================================  ==========  ============================================  ========================================

@@ -234,7 +234,7 @@ def main():
                         help="cores to use; builds take two each")
     parser.add_argument("--eqy-only", action="store_true",
                         help="run the equivalence proofs only, as if every proved row survived")
-    parser.add_argument("--eqy-timeout", type=int, default=1800)
+    parser.add_argument("--eqy-timeout", type=int, default=3600)
     args = parser.parse_args()
     rows = read_tsv(TABLE)
     if not rows:

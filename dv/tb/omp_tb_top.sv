@@ -112,6 +112,7 @@ module omp_tb_top
     `include "omp_tb_covtests.svh"
     `include "omp_tb_fuzz.svh"
     `include "omp_tb_bursts.svh"
+    `include "omp_tb_sweep.svh"
   endclass
 
   omp_tb_env env;
@@ -191,6 +192,7 @@ module omp_tb_top
       "abort_prefetched": env.test_abort_prefetched();
       "abort_prefetched_pilots": env.test_abort_prefetched_pilots();
       "abort_backsub": env.test_abort_backsub();
+      "abort_sweep": env.test_abort_sweep();
       "watchdog_expiry": env.test_watchdog_expiry();
       "watchdog_b2b": env.test_watchdog_b2b();
       "watchdog_slow_predecessor": env.test_watchdog_slow_predecessor();

@@ -1,10 +1,13 @@
 // ABORT SWEEP
-// Aborts of a running job at offsets spread over its atom search, MGS and
-// reorthogonalization steps, each followed by a clean job on the same slot.
+// Aborts of a running job at 40 offsets, 3 cycles apart, each followed by a clean job on
+// the same slot. The window starts a third into the run, so it spans the atom search, MGS
+// and reorthogonalization steps of an iteration whatever the lane count.
 task test_abort_sweep();
   job_t victim;
   job_t clean;
   longint unsigned pilots_in;
+  longint unsigned span;
+  longint unsigned first;
   longint unsigned aborted_at;
   longint unsigned failed_at;
   logic [31:0] victim_status;
@@ -19,17 +22,32 @@ task test_abort_sweep();
   load_random_dictionary(0, min2(64, Cfg.m_max), min2(128, Cfg.n_max));
   k = min2(8, Cfg.k_max);
 
+  // calibration
+  u_mem.clear_events();
+  submit_healthy(0, k);
+  clean = jobs[$];
+  doorbell();
+  collect_errors();
+  span = first_event(AxiEventAw, clean.result_addr, result_end(clean)) -
+      first_event(AxiEventRLast, clean.pilot_addr, pilot_end(clean));
+  first = span / 3;
+  $display("abort sweep: result write %0d cycles after the pilots, first abort at %0d", span,
+           first);
+  check(first + 3 * 39 + 100 < span, $sformatf(
+        "job too short for the sweep, result write %0d cycles after the pilots", span));
+
+  // aborts
   kills = 0;
   for (int unsigned i = 0; i < 40; i++) begin
     string what;
-    int unsigned offset;
-    offset = 1500 + 3 * i;
+    longint unsigned offset;
+    offset = first + 3 * i;
     what = $sformatf("abort %0d cycles after the pilots", offset);
     snap_counters();
     u_mem.clear_events();
     submit_healthy(0, k);
     victim = jobs[$];
-    submit_healthy(0, k);
+    submit_healthy(0, min2(3, k));
     clean = jobs[$];
     doorbell();
 
@@ -43,6 +61,10 @@ task test_abort_sweep();
       kills++;
     end
     $display("%s: job %s", what, status_name(victim_status[15:8]));
+    // The result write is the first point at which the abort can be ignored.
+    if (offset + 50 < span)
+      check(aborted, $sformatf("%s: job completed %s while still running", what,
+                               status_name(victim_status[15:8])));
     collect_errors();
 
     if (aborted) begin
@@ -55,9 +77,7 @@ task test_abort_sweep();
     expect_job_log_empty(what);
   end
 
-  // The sweep is placed well inside the run, so most aborts must land.
   $display("abort sweep: %0d of 40 aborts landed, worst admission %0d cycles", kills,
            worst_admission);
-  check(kills >= 20, $sformatf("only %0d of 40 aborts landed on the running job", kills));
   drain_check();
 endtask

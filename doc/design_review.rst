@@ -108,8 +108,8 @@ since then found more faults (rows 6 to 11).
         and counted it once in CNT_ECC_FATAL.                              last flagged bank holds a double-bit word.    below another flagged bank of its row is
                                                                                                                          still read twice and counted once (known
                                                                                                                          issue)
-11      A kill squashed the lane op at the operand stage but   serious     A squash drops the write-back of a lane       ``fuzz-seed4`` on build 1 in
-        not its orthogonalizer write-back, so a product the                result together with its op.                  ``make test`` (the seed that first showed
-        array never computed was written into the working                                                                it), ``abort_sweep``
-        column, the residual or the Q store.
+11      A kill squashed the lane op at the operand stage but   serious     A squash drops the write-back of a lane       ``abort_sweep`` (40 aborts over a job's
+        not its orthogonalizer write-back, so a product the                result together with its op.                  run; fails on the design without the fix),
+        array never computed was written into the working                                                                ``fuzz-seed4`` on build 1, which first
+        column, the residual or the Q store.                                                                             showed it
 ======  =====================================================  ==========  ============================================  ========================================

@@ -169,7 +169,17 @@ lanes already took 4.0 GB in OpenSTA. Only data pins are timed: the
 synchronized reset is one unbuffered net before placement, so no reset
 path is reported.
 
-SYNTH_RESULTS
+Each repeated module's own run gives its figures before placement
+(`make synth`, or `make -C syn synth-repeated-omp_lane` for the lane alone):
+
+| module | cells | area | worst setup slack, WC (reg-to-reg / in-to-reg / reg-to-out) | worst hold slack, BC (same order) |
+|---|---|---|---|---|
+| `omp_lane` | 12,889 | 1,520.3 um^2 | +803.7 / +1,925.6 / +863.8 ps | +30.8 / +10.0 / +18.5 ps |
+
+The lane's worst path runs from its operand register through the complex
+product to its product flop. The lane had 17,313 cells (2,039.5 um^2)
+before it took over the correlation square from two squarers of its own.
+The whole block has no figures yet (see the known issues).
 
 ## Layout
 
@@ -183,18 +193,32 @@ No unit has finished layout yet (see the known issues).
 
 ## CI time
 
-CI_TIMES
+The last whole run of `.ci/run` on 8 cores, before `make formal`, the
+random fault test and the burst tests joined CI, took 2,330 s (lint 41 s,
+test 810 s, elab 606 s, mutants-ci 873 s). Since then a 128-lane build's
+`make elab` fell from about 4.5 minutes to about 1 minute of Yosys, mutant
+runs stop at their first failed check, and the eqy proofs of M03 and M31
+use one partition per signal.
+
+One run of `.ci/run` on a clean clone pinned to two cores
+(`taskset -c 0,1`, so `nproc` gives 2), with other work on the remaining
+six cores, took 130 s for `make lint` and 3,041 s for `make test`.
+`make elab` took about 220 s and `make formal` 43 s. The run was stopped in `make mutants-ci`, whose pinned
+two-core time, measured alone on an earlier tree (before the lane and
+orthogonalizer changes), was 1,699 s. Added up, the run on two cores comes to about
+86 minutes, under the 120-minute limit but above the half-hour aim,
+which is for 8 cores, where the whole run has not been timed.
 
 ## Known issues
 
-- `make synth` has not finished on the default build in two attempts. SYNTH_MISS The only whole-module figures are those of `omp_lane` above (12,889 cells, +803.7 ps worst setup slack at WC), so the block's cell count, area, macro count and worst slacks are not known, and no failing path of the whole block is known either.
+- `make synth` has not finished on the default build in two attempts. In the first, Yosys took `omp_orth_lanes` past 8 GB and the kernel stopped it, and the rest of the block had mapped one module in 41 minutes on a machine loaded with simulations. After an RTL change that keeps each fold select inside one lane's own registers, the second attempt synthesized the rest of the block with both repeated modules as black boxes, but `omp_orth_lanes` was still in ABC after 60 minutes, beside other runs, when the run was stopped. The only whole-module figures are those of `omp_lane` above (12,889 cells, +803.7 ps worst setup slack at WC), so the block's cell count, area, macro count and worst slacks are not known, and no failing path of the whole block is known either.
 - `omp_adder_tree` and `omp_argmax_tree` were last timed alone with 1,000 ps of input delay on ports that the lanes' flops drive. The SDC now gives them 100 ps, and they have not been rerun.
 - `make pnr` has not completed on any unit. The DMA (build 0) and the 32-lane argmax tree reached detailed routing with +386.3 ps and +131.6 ps worst setup slack and +3.9 ps and +27.9 ps worst hold slack after global routing, but on a trial SDC that took port delays from a flop's clock arrival, as the committed SDC now does. The job manager reached placement only, and the sequencer, orthogonalizer, dictionary store, LS unit, lane and adder tree were not laid out. The machine was shared with simulations and syntheses, and the port-delay rule that clock tree synthesis needs came late.
 - The check of `make pnr` reports the worst slack over both corners, because the flow's reports hold the worst path of all corners, not setup at WC and hold at BC apart.
 - `make netlist-sim` is not written. There is no whole-top netlist yet, and the testbench (classes, DPI model) cannot run on ASAP7's UDP cell models in Verilator, so a smoke test on the netlist needs Verilator-readable cell models or a separate Icarus testbench.
-- `make coverage` has produced no figures yet. The instrumented default build COVERAGE_STATE, so the line, branch and cover-bin figures are not known, no exclusion is written, and the target is not in CI. The cover points of `dv/tb/omp_tb_cover.sv` and the tests `full_ring`, `lone_write_errors`, `watchdog_prefetched` and `slot_events` were written for it.
-- The whole CI run has not been timed on 8 cores since `make formal` and the new tests joined it. CI_2CORE The eqy proof of M15 (8,062 partitions) takes about 28 minutes on one core, within 7 % of its 1,800 s time-out, and is the longest single step of `make mutants-ci`.
-- The random fault test was run on 29 of the 192 seed runs that `make fuzz-seeds` asks for, because compiles and runs were slow on the shared machine. Of those, build 1 seed 4 tripped the orthogonalizer assertion `a_prod_with_write_back` (a kill let the orthogonalizer write back a product of a squashed lane op, since fixed, and that seed now passes), and build 3 seed 1 (an unoptimized 128-lane build) hit the 1,200 s wall-clock limit.
+- `make coverage` has produced no figures yet. The instrumented default build had not finished compiling after 147 minutes on a loaded machine with the testbench instrumented too, nor after 50 minutes on six cores with only the RTL and the cover module instrumented (`dv/coverage/tb_off.vlt`), so the line, branch and cover-bin figures are not known, no exclusion is written, and the target is not in CI. The cover points of `dv/tb/omp_tb_cover.sv` and the tests `full_ring`, `lone_write_errors`, `watchdog_prefetched` and `slot_events` were written for it.
+- The whole CI run has not been timed on 8 cores since `make formal` and the new tests joined it, and the two-core run above was stopped before `make mutants-ci`, so the two-core figure is a sum of parts. `make test` alone takes about 51 minutes on two cores. The eqy proof of M15 (8,062 partitions) took about 28 minutes on one core of a loaded machine, and is the longest single step of `make mutants-ci` (its time-out is an hour).
+- The random fault test was run on 29 of the 192 seed runs that `make fuzz-seeds` asks for, because compiles and runs were slow on the shared machine. Of those, build 1 seed 4 tripped the orthogonalizer assertion `a_prod_with_write_back` (a kill let the orthogonalizer write back a product of a squashed lane op). That fault is fixed, the seed passes, and `abort_sweep` in `make test` fails on the design without the fix and passes with it, and build 3 seed 1 (an unoptimized 128-lane build) hit the 1,200 s wall-clock limit.
 - A double-bit dictionary word that lies below another flagged bank of its row is read twice in one scrub step and counted once in CNT_ECC_FATAL, where `doc/interface.rst` counts every row read. The random fault test therefore only bounds the dictionary ECC counters in rounds where the scrubber runs.
 - `make formal` proves the ring fetch only to 24 cycles and the DMA read side only to 14 (the depths and why are in `doc/microarchitecture.rst`). Interleavings with two accepted jobs in the ring fetch, a full load buffer and loads of more than two bursts are checked in simulation only, and the load buffer's data is not proved because the proof treats its RAM macro as a black box.
 - M04 is shown unobservable only to 24 cycles, by the ring fetch proof, and beyond that rests on the assertion `a_done_after_pilots_freed` in simulation. M10 is waived as equivalent by reasoning only (`dv/mutants/waivers.tsv`). M03, M15, M18 and M31 are proved equivalent by eqy (`dv/mutants/proofs.tsv`).

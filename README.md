@@ -134,9 +134,9 @@ requirements' figures.
 | LS crossing point, off-grid delay channels, M=64 N=256, 6 paths, K=16, on the RTL | 35.66 dB, double precision 35.66 dB | within 1 dB | `make crossing` |
 | LS crossing point, M=128 N=512, on the reference model | 38.47 dB, double precision 38.47 dB | within 1 dB | `make study` |
 | worst Q orthonormality error, near-parallel stress columns at the reset pivot threshold, on the model | 1.21e-3 | 2^-9 (1.95e-3), from `doc/numerics.rst` | `make study` |
-| next job read after the last response of a failed job, worst case | 63 cycles | at most 2,000 | `make test` (`axi_error_matrix`) |
-| next descriptor read after an abort while a load streams | 42 cycles | at most 2,000 | `make test` (`abort_during_load`) |
-| next job read after an AXI error inside a burst, worst case | 30 cycles | at most 2,000 | `make test` (`burst_pilot_errors`, `burst_load_errors`, `burst_write_errors`) |
+| next job read after the last response of a failed job, worst case | 27 cycles | at most 2,000 | `make test` (`axi_error_matrix`) |
+| next descriptor read after an abort while a load streams | 43 cycles | at most 2,000 | `make test` (`abort_during_load`) |
+| next job read after an AXI error inside a burst, worst case | 37 cycles | at most 2,000 | `make test` (`burst_pilot_errors`, `burst_load_errors`, `burst_write_errors`) |
 | 128 x 512 load from start to LOAD_DONE beside 64 back-to-back target jobs | 44,715 cycles, the jobs at 11,396 cycles per job | none | `make load-beside-jobs` |
 | watchdog limit 12.5 % above one job's own run, 64 back-to-back jobs | no expiry | no expiry | `make test` (`watchdog_b2b`) |
 | random fault test and random test, seeds run | 29 runs: builds 0 to 2 on seeds 1 to 4 or 5, builds 3 and 4 on seed 1; 956 jobs checked; 2 failed (see known issues) | 32 seeds on every build | `make fuzz-seeds` |
@@ -147,8 +147,8 @@ counts, energy, every coefficient and every Q column) in every job that
 `make test` ran. The cycle figure rose from 11,397 to 11,445 cycles a job
 when the lanes took over the correlation square: the last pass of each
 search now waits three cycles for its SQUARE, 48 cycles a job at K=16.
-The load-beside-jobs and support figures were measured before that change
-and have not been rerun.
+The load-beside-jobs, 2,000-job support and crossing figures were measured
+before that change and have not been rerun.
 
 ## Synthesis
 
@@ -202,12 +202,13 @@ use one partition per signal.
 
 One run of `.ci/run` on a clean clone pinned to two cores
 (`taskset -c 0,1`, so `nproc` gives 2), with other work on the remaining
-six cores, took 130 s for `make lint` and 3,041 s for `make test`.
-`make elab` took about 220 s and `make formal` 43 s. The run was stopped in `make mutants-ci`, whose pinned
-two-core time, measured alone on an earlier tree (before the lane and
-orthogonalizer changes), was 1,699 s. Added up, the run on two cores comes to about
-86 minutes, under the 120-minute limit but above the half-hour aim,
-which is for 8 cores, where the whole run has not been timed.
+six cores, took 130 s for `make lint`, 3,041 s for `make test`, about
+220 s for `make elab` and 43 s for `make formal`. It was stopped in
+`make mutants-ci`, which took 1,699 s pinned to two cores on an earlier
+tree (before the lane and orthogonalizer changes). Added up, the run on
+two cores comes to about 86 minutes, under the 120-minute limit but well
+above the half-hour aim, which is for 8 cores, where the whole run has
+not been timed.
 
 ## Known issues
 
@@ -218,7 +219,7 @@ which is for 8 cores, where the whole run has not been timed.
 - `make netlist-sim` is not written. There is no whole-top netlist yet, and the testbench (classes, DPI model) cannot run on ASAP7's UDP cell models in Verilator, so a smoke test on the netlist needs Verilator-readable cell models or a separate Icarus testbench.
 - `make coverage` has produced no figures yet. The instrumented default build had not finished compiling after 147 minutes on a loaded machine with the testbench instrumented too, nor after 50 minutes on six cores with only the RTL and the cover module instrumented (`dv/coverage/tb_off.vlt`), so the line, branch and cover-bin figures are not known, no exclusion is written, and the target is not in CI. The cover points of `dv/tb/omp_tb_cover.sv` and the tests `full_ring`, `lone_write_errors`, `watchdog_prefetched` and `slot_events` were written for it.
 - The whole CI run has not been timed on 8 cores since `make formal` and the new tests joined it, and the two-core run above was stopped before `make mutants-ci`, so the two-core figure is a sum of parts. `make test` alone takes about 51 minutes on two cores. The eqy proof of M15 (8,062 partitions) took about 28 minutes on one core of a loaded machine, and is the longest single step of `make mutants-ci` (its time-out is an hour).
-- The random fault test was run on 29 of the 192 seed runs that `make fuzz-seeds` asks for, because compiles and runs were slow on the shared machine. Of those, build 1 seed 4 tripped the orthogonalizer assertion `a_prod_with_write_back` (a kill let the orthogonalizer write back a product of a squashed lane op). That fault is fixed, the seed passes, and `abort_sweep` in `make test` fails on the design without the fix and passes with it, and build 3 seed 1 (an unoptimized 128-lane build) hit the 1,200 s wall-clock limit.
+- The random fault test was run on 29 of the 192 seed runs that `make fuzz-seeds` asks for, because compiles and runs were slow on the shared machine. Build 3 seed 1 (an unoptimized 128-lane build) hit the 1,200 s wall-clock limit there. Build 1 seed 4 tripped the orthogonalizer assertion `a_prod_with_write_back`, because a kill let the orthogonalizer write back a product of a squashed lane op. That fault is fixed, the seed passes, and `abort_sweep` in `make test` fails on the design without the fix and passes with it.
 - A double-bit dictionary word that lies below another flagged bank of its row is read twice in one scrub step and counted once in CNT_ECC_FATAL, where `doc/interface.rst` counts every row read. The random fault test therefore only bounds the dictionary ECC counters in rounds where the scrubber runs.
 - `make formal` proves the ring fetch only to 24 cycles and the DMA read side only to 14 (the depths and why are in `doc/microarchitecture.rst`). Interleavings with two accepted jobs in the ring fetch, a full load buffer and loads of more than two bursts are checked in simulation only, and the load buffer's data is not proved because the proof treats its RAM macro as a black box.
 - M04 is shown unobservable only to 24 cycles, by the ring fetch proof, and beyond that rests on the assertion `a_done_after_pilots_freed` in simulation. M10 is waived as equivalent by reasoning only (`dv/mutants/waivers.tsv`). M03, M15, M18 and M31 are proved equivalent by eqy (`dv/mutants/proofs.tsv`).

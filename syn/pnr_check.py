@@ -30,12 +30,14 @@ def worst_path(report, title, problems):
     if body is None:
         fail(problems, f"missing report section: finish {title}")
         return None
-    slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", body, re.M)
-    corner = re.search(r"^Corner: (\S+)", body, re.M)
-    if not slack or not corner:
+    # One path is shown per path group (the clock, and recovery or removal once the reset
+    # is timed), so the worst is the least slack of them all.
+    paths = re.findall(r"^Corner: (\S+)$.*?^\s*(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", body,
+                       re.M | re.S)
+    if not paths:
         fail(problems, f"no worst path in section: finish {title}")
         return None
-    return float(slack.group(1)), corner.group(1)
+    return min((float(slack), corner) for corner, slack in paths)
 
 
 def count(report, title, label, problems):
@@ -121,11 +123,20 @@ def main():
     def show(value, unit_text=""):
         return "missing" if value is None else f"{value}{unit_text}"
 
+    # The finish report holds only the worst path over both corners. Its figure is the
+    # corner's own when the path lies there, and otherwise a lower bound for it.
+    def at_corner(worst, corner):
+        if worst is None:
+            return "missing"
+        if worst[1] == corner:
+            return f"{worst[0]} ps"
+        return f"at least {worst[0]} ps (the worst path is at {worst[1]})"
+
     print(f"unit {unit}, {variant}")
     print(f"cells {show(size['cells'])}, area {show(size['area'])} um2, "
           f"macros {show(size['macros'])}, utilization {show(size['util'])}")
-    print(f"worst setup slack {show(setup and setup[0], ' ps')} at {show(setup and setup[1])}, "
-          f"worst hold slack {show(hold and hold[0], ' ps')} at {show(hold and hold[1])}")
+    print(f"worst setup slack at WC {at_corner(setup, 'WC')}, "
+          f"worst hold slack at BC {at_corner(hold, 'BC')}")
     print(f"router DRC violations {show(drc)}")
     print(f"flow steps {elapsed / 60:.1f} min, peak memory {peak / 1e6:.2f} GB")
     for problem in problems:

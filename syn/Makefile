@@ -130,10 +130,11 @@ ram-check:
 	@grep -qE '^[0-9]+ passed, 0 failed$$' $(WORK)/ram_check/sim.log
 
 # PLACE AND ROUTE
-# The block is laid out unit by unit. Units past about 40,000 cells run at the smallest
-# build that keeps their structure. Runs go small to large, the lane last.
-PNR_RUNS ?= omp_argmax_tree:1 omp_dma:0 omp_adder_tree:1 omp_seq:0 omp_job_mgr:0 \
-	omp_orth:0 omp_dict_store:1 omp_ls:3 omp_lane:0
+# The block is laid out unit by unit, smallest first. Units past about 40,000 cells run at
+# the smallest build that keeps their structure. The argmax tree stays at the default build
+# (32,801 cells), and the adder tree, orthogonalizer and dictionary store take LANES=32.
+PNR_RUNS ?= omp_dma:0 omp_lane:0 omp_adder_tree:1 omp_seq:0 omp_job_mgr:0 omp_argmax_tree:0 \
+	omp_ls:3 omp_orth:1 omp_dict_store:1
 PNR_CORES ?= 3
 
 .PHONY: pnr

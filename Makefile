@@ -50,9 +50,17 @@ VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-i
 	--top-module omp_tb_top -Idv/tb -LDFLAGS -lz
 
 TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
-TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
+ALL_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t))) \
 	$(foreach t,$(LANES32_TESTS),run-1-$(t))
+# RUN ORDER
+# make -j starts runs in list order, so the longest go first and the last job does not
+# start late. The order follows the wall times that each run leaves in <test>.time; runs
+# not named here follow in their own order.
+LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b run-0-fill_beside_jobs run-1-capacity \
+	run-0-axi_error_matrix run-0-fuzz-seed2 run-0-fuzz-seed1 run-1-fuzz-seed4 run-0-abort_during_load \
+	run-0-scrub_extent run-0-shapes run-0-back_to_back run-0-random run-0-random-seed2 run-0-support
+TEST_RUNS := $(foreach r,$(LONG_RUNS),$(filter $(r),$(ALL_RUNS))) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
@@ -92,8 +100,11 @@ cov_on = $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS)))
 cov_args = $(if $(call cov_on,$(1)),$(COV_FLAGS) $(COV_VLT))
 cov_srcs = $(if $(call cov_on,$(1)),$(COV_TB_SRCS) $(abspath $(COV_CPP)))
 
+# Each run waits only for its own testbench, so runs of the small builds fill the cores while
+# the default build compiles. Results of an earlier make test are removed first, so a run
+# whose testbench fails to compile has no exit code and fails the summary.
 test:
-	@$(MAKE) --no-print-directory -j$(JOBS) -k tb-bins unit-bins
+	@rm -f $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/*.rc) $(TB_DIR)/unit_*.rc
 	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
 	  $(MAKE) --no-print-directory test-summary
 
@@ -110,17 +121,20 @@ $(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_T
 
 test-runs: $(TEST_RUNS)
 
-# Each run leaves a log and an exit code and never stops the others.
+$(foreach b,$(BUILDS),$(eval $(filter run-$(b)-%,$(TEST_RUNS)): $(TB_DIR)/build$(b)/Vomp_tb_top))
+
+# Each run leaves a log, an exit code and its wall time in seconds, and never stops the others.
 $(TEST_RUNS): run-%:
 	@b=$(word 1,$(subst -, ,$*)); t=$(subst $(word 1,$(subst -, ,$*))-,,$*); \
 	  dir=$(TB_DIR)/build$$b; test=$${t%-seed*}; seed=$(SEED); \
 	  [ "$$test" != "$$t" ] && seed=$${t##*-seed}; \
-	  rm -f $$dir/$$t.dat; \
+	  rm -f $$dir/$$t.dat $$dir/$$t.time; start=$$(date +%s); \
 	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$test +SEED=$$seed \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$dir/$$t.dat \
 	    > $$dir/$$t.log 2>&1; \
 	  echo $$? > $$dir/$$t.rc; \
-	  echo "   ran build $$b $$t: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
+	  echo $$(( $$(date +%s) - start )) > $$dir/$$t.time; \
+	  echo "   ran build $$b $$t in $$(cat $$dir/$$t.time) s: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
 
 # Unit testbenches compile beside the top-level ones.
 UNIT_BINS := $(addprefix unit-bin-,$(notdir $(UNIT_DIRS)))
@@ -133,21 +147,26 @@ $(UNIT_BINS): unit-bin-%:
 	@$(MAKE) --no-print-directory -C dv/unit/$* build > $(TB_DIR)/unit_$*_build.log 2>&1 \
 	  || { tail -n 40 $(TB_DIR)/unit_$*_build.log; exit 1; }
 
-unit-tests:
-	@mkdir -p $(TB_DIR)
-	@for d in $(UNIT_DIRS); do \
-	  name=$$(basename $$d); target=""; \
+# Each unit testbench runs as soon as its own builds are done, beside the top-level runs.
+UNIT_RUNS := $(addprefix unit-run-,$(notdir $(UNIT_DIRS)))
+.PHONY: $(UNIT_RUNS)
+
+unit-tests: $(UNIT_RUNS)
+
+$(UNIT_RUNS): unit-run-%: unit-bin-%
+	@d=dv/unit/$*; target=""; \
 	  grep -q '^run:' $$d/Makefile && target=run; \
 	  [ -z "$$target" ] && grep -q '^test:' $$d/Makefile && target=test; \
-	  [ -z "$$target" ] && continue; \
-	  $(MAKE) --no-print-directory -C $$d $$target > $(TB_DIR)/unit_$$name.log 2>&1; \
-	  echo $$? > $(TB_DIR)/unit_$$name.rc; \
-	  echo "   ran unit $$name: exit $$(cat $(TB_DIR)/unit_$$name.rc)"; \
-	done
+	  [ -n "$$target" ] || exit 0; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -C $$d $$target > $(TB_DIR)/unit_$*.log 2>&1; \
+	  echo $$? > $(TB_DIR)/unit_$*.rc; \
+	  echo $$(( $$(date +%s) - start )) > $(TB_DIR)/unit_$*.time; \
+	  echo "   ran unit $* in $$(cat $(TB_DIR)/unit_$*.time) s: exit $$(cat $(TB_DIR)/unit_$*.rc)"
 
 # A run passes when it exits with zero and its last line reports no failed check.
 test-summary:
-	@status=0; printf '\n%-8s %-14s %-8s %s\n' build test result checks; \
+	@status=0; printf '\n%-8s %-24s %-8s %6s  %s\n' build test result time checks; \
 	for r in $(TEST_RUNS); do \
 	  b=$$(echo $$r | cut -d- -f2); t=$$(echo $$r | cut -d- -f3-); \
 	  log=$(TB_DIR)/build$$b/$$t.log; rc=$$(cat $(TB_DIR)/build$$b/$$t.rc 2>/dev/null || echo 1); \
@@ -155,15 +174,16 @@ test-summary:
 	  if [ "$$rc" = 0 ] && [[ "$$line" =~ ' 0 failed' ]]; then result=PASS; \
 	  elif grep -q "^$$b:$$t " $(KNOWN_FAILURES) 2>/dev/null; then result=KNOWN; \
 	  else result=FAIL; status=1; fi; \
-	  printf '%-8s %-14s %-8s %s\n' $$b $$t $$result "$${line:-no summary line, exit $$rc}"; \
+	  time=$$(cat $(TB_DIR)/build$$b/$$t.time 2>/dev/null || echo -); \
+	  printf '%-8s %-24s %-8s %5s s  %s\n' $$b $$t $$result $$time "$${line:-no summary line, exit $$rc}"; \
 	done; \
 	for d in $(UNIT_DIRS); do \
-	  name=$$(basename $$d); [ -f $(TB_DIR)/unit_$$name.rc ] || continue; \
-	  rc=$$(cat $(TB_DIR)/unit_$$name.rc); \
+	  name=$$(basename $$d); rc=$$(cat $(TB_DIR)/unit_$$name.rc 2>/dev/null || echo none); \
+	  time=$$(cat $(TB_DIR)/unit_$$name.time 2>/dev/null || echo -); \
 	  if [ "$$rc" = 0 ]; then result=PASS; \
 	  elif grep -q "^unit:$$name " $(KNOWN_FAILURES) 2>/dev/null; then result=KNOWN; \
 	  else result=FAIL; status=1; fi; \
-	  printf '%-8s %-14s %-8s %s\n' unit $$name $$result "exit $$rc"; \
+	  printf '%-8s %-24s %-8s %5s s  %s\n' unit $$name $$result $$time "exit $$rc"; \
 	done; exit $$status
 
 # COVERAGE

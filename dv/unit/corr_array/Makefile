@@ -4,6 +4,9 @@ PKG       ?= $(ROOT)/rtl/omp_pkg.sv
 BUILDS    ?= 0 1 2
 SEEDS     ?= 1 2 3
 PLUSARGS  ?=
+BUILD_JOBS ?= 2
+# A run takes about a second, so the C++ is compiled without optimization.
+OPT_FLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 RTL_SRCS := $(PKG) \
 	$(ROOT)/rtl/omp_lane.sv \
@@ -12,8 +15,8 @@ RTL_SRCS := $(PKG) \
 	$(ROOT)/rtl/omp_corr_array.sv
 TB_SRCS := omp_corr_array_tb.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
-	--timescale 1ns/1ps --top-module omp_corr_array_tb
+VERILATOR_FLAGS := --binary --timing --assert -j $(BUILD_JOBS) $(OPT_FLAGS) \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps --top-module omp_corr_array_tb
 
 BINS := $(foreach b,$(BUILDS),$(BUILD_DIR)/tb_build$(b)/Vomp_corr_array_tb)
 

@@ -5,6 +5,9 @@ CASES     := $(ROOT)/dv/tests/cases
 BUILDS    ?= 0 3 4
 SEEDS     ?= 1 2
 PLUSARGS  ?=
+BUILD_JOBS ?= 2
+# A run takes seconds, so the C++ is compiled without optimization.
+OPT_FLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 FP32_SRCS := $(PKG) \
 	$(ROOT)/rtl/omp_lzc.sv \
@@ -19,7 +22,7 @@ LS_SRCS := $(FP32_SRCS) \
 	$(ROOT)/rtl/omp_ls_backsub.sv \
 	$(ROOT)/rtl/omp_ls.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := --binary --timing --assert -j $(BUILD_JOBS) $(OPT_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps
 
 FP32_BIN := $(BUILD_DIR)/tb_fp32/Vtb_omp_fp32

@@ -29,6 +29,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -131,7 +132,18 @@ def bench_of(test):
     return ("top", None, build)
 
 
+SECONDS = {}  # build or proof -> wall time
+
+
 def build_bench(tree, bench, log):
+    start = time.monotonic()
+    try:
+        return build_once(tree, bench, log)
+    finally:
+        SECONDS["build " + os.path.basename(tree)] = time.monotonic() - start
+
+
+def build_once(tree, bench, log):
     kind, name, build = bench
     if kind == "unit":
         command = ["make", "-C", os.path.join(tree, "dv", "unit", name), "build", f"ROOT={tree}",
@@ -197,6 +209,14 @@ def proof_file(row):
 
 def prove(row, jobs, timeout):
     """Run the row's eqy proof against a mutated copy of its file. Gives the outcome."""
+    start = time.monotonic()
+    try:
+        return prove_once(row, jobs, timeout)
+    finally:
+        SECONDS["eqy " + row["id"]] = time.monotonic() - start
+
+
+def prove_once(row, jobs, timeout):
     # The .eqy file reads the mutated copy from build/eqy/src/<id>/, relative to the tree root.
     source = os.path.join(PROOF_WORK, "src", row["id"])
     shutil.rmtree(source, ignore_errors=True)
@@ -370,6 +390,8 @@ def report(rows, outcome, single, base_ok, waived, reasons, args):
     print(f"mutants: {killed} killed, {proved} proved equivalent, "
           f"{len(rows) - killed - proved} neither "
           f"({', '.join(f'{k} {v}' for k, v in sorted(counts.items()))})")
+    print("wall time: " + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in
+                                    sorted(SECONDS.items(), key=lambda item: -item[1])))
     print(f"{killed + proved} passed, {len(failed)} failed")
     return 1 if failed or not all(base_ok.values()) else 0
 

@@ -5,8 +5,9 @@ BUILDS    ?= 0 1 2
 SEEDS     ?= 1 2 3
 PLUSARGS  ?=
 BUILD_JOBS ?= 2
-# A run takes about a second, so the C++ is compiled without optimization.
-OPT_FLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# A run takes seconds, so the C++ is compiled without optimization. Verilator would join
+# its 90 or so files into one per build job, and those two files took most of the build.
+OPT_FLAGS ?= --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 RTL_SRCS := $(PKG) \
 	$(ROOT)/rtl/omp_lane.sv \

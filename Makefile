@@ -6,7 +6,7 @@ FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks regis
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
 FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
 FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b support corner_stops k_limits
-FULL_TESTS += fill_beside_jobs load_refused scrub_extent
+FULL_TESTS += fill_beside_jobs load_refused scrub_extent scrub_rows
 FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
 FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 FULL_TESTS += pilot_address_checks abort_sweep

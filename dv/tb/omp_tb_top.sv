@@ -113,6 +113,7 @@ module omp_tb_top
     `include "omp_tb_fuzz.svh"
     `include "omp_tb_bursts.svh"
     `include "omp_tb_sweep.svh"
+    `include "omp_tb_scrubtests.svh"
   endclass
 
   omp_tb_env env;
@@ -186,6 +187,7 @@ module omp_tb_top
       end
       "load_refused": env.test_load_refused();
       "scrub_extent": env.test_scrub_extent();
+      "scrub_rows": env.test_scrub_rows();
       "axi_error_matrix": env.test_axi_error_matrix();
       "pilot_error_prefetched": env.test_pilot_error_prefetched();
       "abort_running": env.test_abort_running();

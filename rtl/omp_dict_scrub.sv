@@ -22,6 +22,7 @@ module omp_dict_scrub
     output logic [SlotAddrW-1:0] req_addr_o,
     output logic [    LaneW-1:0] req_bank_o,   // write-back bank, held until the write
     output logic [    CodeW-1:0] req_word_o,   // write-back codeword, held until the write
+    output logic [    Lanes-1:0] read_mask_o,  // banks a read enables, held until its response
 
     // decoded row of the scrub read
     input logic                   rsp_valid_i,
@@ -44,54 +45,74 @@ module omp_dict_scrub
     ScWrite = 2'd3
   } sc_state_e;
 
-  sc_state_e         state_q;
-  logic       [31:0] timer_q;
-  logic              slot_q;
-  slot_addr_t        addr_q;
-  lane_t             floor_q;  // lowest bank still to be checked in this row
-  logic              stale_q;  // slot left VALID since the read
-  lane_t             bank_q;
-  logic       [31:0] data_q;
-  logic              due;
+  sc_state_e              state_q;
+  logic       [     31:0] timer_q;
+  logic                   slot_q;
+  slot_addr_t             addr_q;
+  lane_t                  floor_q;  // lowest bank still to be checked in this row
+  logic       [Lanes-1:0] reported_q;  // double-bit banks of this row already reported
+  logic                   more_q;  // a corrected bank above the one being written back
+  logic                   stale_q;  // slot left VALID since the read
+  lane_t                  bank_q;
+  logic       [     31:0] data_q;
+  logic                   due;
 
   assign due = interval_i != '0 && timer_q >= interval_i;
 
-  // LOWEST FLAGGED BANK
-  // Flagged banks are taken one per step in bank order. A corrected word is written back,
-  // and a double-bit word is only reported, because its data is lost.
-  logic  [Lanes-1:0] candidates;
-  logic              found;
-  logic              found_double;
-  lane_t             found_bank;
+  // READ MASK
+  // A row is read again only for its next corrected bank, and that read leaves out the banks
+  // below the floor and every double-bit word already reported. Each double-bit word is
+  // therefore read once per pass, and every scrub read that returns one is counted.
+  logic [Lanes-1:0] read_mask;
 
   always_comb begin
     for (int b = 0; b < int'(Lanes); b++) begin
-      candidates[b] = (rsp_corrected_i[b] || rsp_uncorrectable_i[b]) && lane_t'(b) >= floor_q;
+      read_mask[b] = lane_t'(b) >= floor_q && !reported_q[b];
     end
-    found = |candidates;
-    found_bank = '0;
+  end
+
+  assign read_mask_o = read_mask;
+
+  // FINDINGS OF A READ
+  // The lowest corrected bank is written back. Every double-bit word of the read is left as
+  // it is, because its data is lost, and the read is reported once, naming its lowest one.
+  logic  [Lanes-1:0] corrected;
+  logic  [Lanes-1:0] doubles;
+  logic              found;
+  logic              found_more;  // a corrected bank above the one taken
+  lane_t             found_bank;
+  lane_t             double_bank;
+
+  assign corrected = rsp_corrected_i & read_mask;
+  assign doubles   = rsp_uncorrectable_i & read_mask;
+  assign found     = |corrected;
+
+  always_comb begin
+    found_bank  = '0;
+    double_bank = '0;
     for (int b = int'(Lanes) - 1; b >= 0; b--) begin
-      if (candidates[b]) begin
+      if (corrected[b]) begin
         found_bank = lane_t'(b);
       end
+      if (doubles[b]) begin
+        double_bank = lane_t'(b);
+      end
     end
-    found_double = rsp_uncorrectable_i[found_bank];
+  end
+
+  always_comb begin
+    found_more = 1'b0;
+    for (int b = 0; b < int'(Lanes); b++) begin
+      if (corrected[b] && (lane_t'(b) > found_bank)) begin
+        found_more = 1'b1;
+      end
+    end
   end
 
   // WALK
   logic advance;
   logic row_last;
   logic report_double;
-  logic more_found;  // a flagged bank above the one taken
-
-  always_comb begin
-    more_found = 1'b0;
-    for (int b = 0; b < int'(Lanes); b++) begin
-      if (candidates[b] && (lane_t'(b) > found_bank)) begin
-        more_found = 1'b1;
-      end
-    end
-  end
 
   assign row_last = {1'b0, addr_q} == slot_extent_i[slot_q] - 1'b1;
 
@@ -99,12 +120,14 @@ module omp_dict_scrub
     if (!rst_ni) begin
       state_q <= ScIdle;
       timer_q <= '0;
-      slot_q  <= 1'b0;
-      addr_q  <= '0;
+      slot_q <= 1'b0;
+      addr_q <= '0;
       floor_q <= '0;
+      reported_q <= '0;
+      more_q <= 1'b0;
       stale_q <= 1'b0;
-      bank_q  <= '0;
-      data_q  <= '0;
+      bank_q <= '0;
+      data_q <= '0;
     end else begin
       if (!slot_valid_i[slot_q]) begin
         stale_q <= 1'b1;
@@ -133,9 +156,10 @@ module omp_dict_scrub
         end
         ScWait: begin
           if (rsp_valid_i) begin
-            if (found && !found_double) begin
+            if (found) begin
               bank_q  <= found_bank;
               data_q  <= rsp_data_i[found_bank];
+              more_q  <= found_more;
               state_q <= ScWrite;
             end else begin
               state_q <= ScIdle;
@@ -155,35 +179,34 @@ module omp_dict_scrub
         default: state_q <= ScIdle;
       endcase
 
-      // A row is left once no corrected bank remains at or above the floor.
+      // A row is left once no corrected bank remains above the one written back.
       if (advance) begin
-        floor_q <= '0;
-        addr_q  <= row_last ? '0 : addr_q + 1'b1;
+        floor_q    <= '0;
+        reported_q <= '0;
+        addr_q     <= row_last ? '0 : addr_q + 1'b1;
         if (row_last) begin
           slot_q <= !slot_q;
         end
       end else if (state_q == ScWrite && req_grant_i) begin
         floor_q <= bank_q + 1'b1;
       end else if (report_double) begin
-        floor_q <= found_bank + 1'b1;
+        reported_q <= reported_q | doubles;
       end
 
       // A reload can shrink the slot, so the walk of a slot that is not VALID restarts at
       // its first row.
       if (!slot_valid_i[slot_q]) begin
-        addr_q  <= '0;
-        floor_q <= '0;
+        addr_q     <= '0;
+        floor_q    <= '0;
+        reported_q <= '0;
       end
     end
   end
 
-  assign report_double = state_q == ScWait && rsp_valid_i && found && found_double;
-  // A row whose last flagged bank is a double-bit word is left at once, so that word is
-  // read once per pass, as CNT_ECC_FATAL counts one for every row read with it.
+  assign report_double = state_q == ScWait && rsp_valid_i && doubles != '0;
   assign advance = (state_q == ScWait && rsp_valid_i && !found)
-      || (report_double && !more_found)
       || (state_q == ScWrite && (stale_q || !slot_valid_i[slot_q]))
-      || (state_q == ScWrite && req_grant_i && bank_q == lane_t'(Lanes - 1));
+      || (state_q == ScWrite && req_grant_i && !more_q);
 
   // REQUEST
   assign req_valid_o = (state_q == ScRead && slot_valid_i[slot_q])
@@ -199,8 +222,8 @@ module omp_dict_scrub
   );
 
   // FINDINGS
-  // One event for every write-back granted and one for every double-bit word reported. The
-  // address is the bank address, slot included.
+  // One event for every write-back granted and one for every read that returned a double-bit
+  // word. The address is the bank address, slot included.
   logic report_corrected;
 
   assign report_corrected = state_q == ScWrite && req_valid_o && req_grant_i;
@@ -215,7 +238,7 @@ module omp_dict_scrub
         event_o.corrected     <= report_corrected;
         event_o.uncorrectable <= report_double;
         event_o.slot          <= slot_q;
-        event_o.bank          <= 8'(report_double ? found_bank : bank_q);
+        event_o.bank          <= 8'(report_double ? double_bank : bank_q);
         event_o.address       <= 16'({slot_q, addr_q});
       end
     end
@@ -238,7 +261,17 @@ module omp_dict_scrub
   ) inside {ScWait, ScWrite});
 
   a_double_not_written_back :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) report_double |=> state_q == ScIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ScWrite |-> !reported_q[bank_q]);
+
+  a_reported_not_read_again :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_i |-> (rsp_uncorrectable_i & reported_q) == '0);
+
+  a_mask_held_while_reading :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ScWait && !stale_q |-> $stable(
+      read_mask
+  ));
 
   a_grant_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_grant_i |-> req_valid_o);

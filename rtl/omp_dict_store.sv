@@ -128,6 +128,7 @@ module omp_dict_store
   logic  [SlotAddrW-1:0]       scrub_addr;
   lane_t                       scrub_bank;
   code_t                       scrub_word;
+  logic  [    Lanes-1:0]       scrub_read_mask;
   logic                        scrub_rsp_valid;
   logic  [    Lanes-1:0]       scrub_corrected;
   logic  [    Lanes-1:0]       scrub_uncorrectable;
@@ -152,6 +153,7 @@ module omp_dict_store
       .req_addr_o         (scrub_addr),
       .req_bank_o         (scrub_bank),
       .req_word_o         (scrub_word),
+      .read_mask_o        (scrub_read_mask),
       .rsp_valid_i        (scrub_rsp_valid),
       .rsp_corrected_i    (scrub_corrected),
       .rsp_uncorrectable_i(scrub_uncorrectable),
@@ -270,6 +272,7 @@ module omp_dict_store
     always_comb begin
       case (bank_tag.op)
         OpScrubWrite: ram_en[b] = bank_en[b] && scrub_bank == lane_t'(b);
+        OpScrubRead:  ram_en[b] = bank_en[b] && scrub_read_mask[b];
         OpFillWrite:  ram_en[b] = bank_en[b] && fill_mask[b];
         default:      ram_en[b] = bank_en[b];
       endcase

@@ -916,11 +916,11 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
   foreach (u_mem.error_ranges[i]) if (u_mem.error_ranges[i].spent) spent++;
   check_counter(0, count, "CNT_JOBS", what);
   check_counter(1, count - (completions_ok - ok_start), "CNT_JOB_ERRORS", what);
-  // The scrubber has been seen to read a double-bit word twice within one pass and count it
-  // once, so with the scrubber on a dictionary fault only bounds its counter.
-  if (fuzz_scrub_interval != 0 && fuzz_bits[RamDict] != 0 && faults[RamDict].reads != 0) begin
-    fuzz_count_bounds(fuzz_bits[RamDict] == 1 ? 2 : 3, sbe_reads, dbe_reads, faults[RamDict].reads,
-                      what);
+  // A scrubber read of a single-bit word counts only through its write-back, and the bank
+  // ports do not tell scrubber reads from job reads, so with the scrubber on a single-bit
+  // dictionary fault only bounds its counter.
+  if (fuzz_scrub_interval != 0 && fuzz_bits[RamDict] == 1 && faults[RamDict].reads != 0) begin
+    fuzz_count_bounds(sbe_reads, dbe_reads, faults[RamDict].reads, what);
   end else begin
     check_counter(2, sbe_reads, "CNT_ECC_CORRECTED", what);
     check_counter(3, dbe_reads, "CNT_ECC_FATAL", what);
@@ -954,19 +954,18 @@ task fuzz_round(int unsigned round, int unsigned jobs_max);
   u_mem.clear_error_ranges();
 endtask
 
-// Counter of the dictionary fault within its reads, the other RAMs' reads exactly.
-task fuzz_count_bounds(int index, int unsigned sbe_reads, int unsigned dbe_reads,
-                       int unsigned dict_reads, string what);
+// CNT_ECC_CORRECTED within the reads of a single-bit dictionary fault, CNT_ECC_FATAL exactly.
+task fuzz_count_bounds(int unsigned sbe_reads, int unsigned dbe_reads, int unsigned dict_reads,
+                       string what);
   logic [31:0] value;
   int unsigned exact;
-  exact = index == 2 ? sbe_reads - dict_reads : dbe_reads - dict_reads;
-  u_apb.peek(counter_regs[index], value);
-  value = value - counter_start[index];
+  exact = sbe_reads - dict_reads;
+  u_apb.peek(counter_regs[2], value);
+  value = value - counter_start[2];
   check(value >= exact + 1 && value <= exact + dict_reads, $sformatf(
-        "%s: %s rose by %0d, expected %0d to %0d with the scrubber on", what,
-        index == 2 ? "CNT_ECC_CORRECTED" : "CNT_ECC_FATAL", value, exact + 1, exact + dict_reads));
-  check_counter(index == 2 ? 3 : 2, index == 2 ? dbe_reads : sbe_reads,
-                index == 2 ? "CNT_ECC_FATAL" : "CNT_ECC_CORRECTED", what);
+        "%s: CNT_ECC_CORRECTED rose by %0d, expected %0d to %0d with the scrubber on", what,
+        value, exact + 1, exact + dict_reads));
+  check_counter(3, dbe_reads, "CNT_ECC_FATAL", what);
 endtask
 
 function int unsigned fuzz_scrub_reports();

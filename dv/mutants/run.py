@@ -307,7 +307,9 @@ def main():
         runs_of.setdefault(key, []).append((row["id"], tree, row["test"], number(row)))
     base_ok = {}
     proofs = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as builders, \
+    # At least two copies build at once. With one builder the builds ran one after another
+    # and set the wall time, while the runners waited for work.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(2, args.jobs // 2)) as builders, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
         builds = {builders.submit(build_bench, tree, bench, os.path.join(tree, "build.log")): key
                   for key, tree, bench in jobs if key in runs_of}

@@ -81,11 +81,12 @@ $(LINT_RUNS): lint-%:
 	exit $$status
 
 # TEST
-# make test builds every testbench plain. make coverage builds the default build again in its
-# own folder, instrumented for line, branch and user coverage, and every run of that build
-# writes its own data file beside its log.
+# The default build is compiled with line, branch and user coverage and the cover points, and
+# every run writes its own data file beside its log, so make coverage reuses the runs of
+# make test. COV_FLAGS= gives a plain default build. A change of flags alone does not rebuild
+# a testbench, so a plain build goes in a TB_DIR of its own.
 COV_ON_FLAGS := --coverage-line --coverage-user
-COV_FLAGS ?=
+COV_FLAGS ?= $(COV_ON_FLAGS)
 COV_CPP := dv/coverage/omp_cov_exit.cpp
 COV_VLT := dv/coverage/tb_off.vlt
 cov_on = $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS)))
@@ -97,13 +98,19 @@ test:
 	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
 	  $(MAKE) --no-print-directory test-summary
 
+# The default build's run-once code is compiled without the optimizer. With coverage on it
+# holds one function of about 40,000 coverage inserts, and gcc -O1 had not finished it after
+# 50 minutes. -CFLAGS would reach that code too, so the levels go in through Verilator's
+# makefile.
+TB_OPT_DEFAULT = -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0"
+
 tb-bins: $(TB_BINS)
 
 $(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_TB_SRCS) $(COV_CPP) $(COV_VLT) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(@D)
 	@echo "== compile testbench, build $*"
 	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) \
-	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) -CFLAGS "$(TB_OPT)",--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
+	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) $(TB_OPT_DEFAULT),--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(call cov_args,$*) -f $(RTL_F) $(TB_SRCS) $(call cov_srcs,$*) \
 	  $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
 	  || { tail -n 40 $(@D)/compile.log; exit 1; }

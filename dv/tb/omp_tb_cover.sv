@@ -189,10 +189,31 @@ module omp_tb_cover
   assign completer_result_done = omp_tb_top.u_dut.u_job_mgr.u_completer.result_done;
   assign completer_wr_err      = omp_tb_top.u_dut.u_job_mgr.u_completer.wr_err;
 
+  // A result write error or a watchdog expiry met while the completer writes a job decides
+  // its status in the completer, and the job's fault record keeps no source for it, so the
+  // source is taken from the completer's own deciding event.
+  omp_err_src_e completer_source;
+  omp_err_src_e decided_source;
+
+  always @(posedge clk) begin
+    if (!rst_n || completer_entry_done) begin
+      completer_source <= ErrSrcNone;
+    end else if (omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.status == StatusOk
+                 && completer_source == ErrSrcNone) begin
+      if (omp_tb_top.u_dut.u_job_mgr.u_completer.expire) begin
+        completer_source <= ErrSrcWatchdog;
+      end else if (completer_result_done && completer_wr_err) begin
+        completer_source <= ErrSrcResultWrite;
+      end
+    end
+  end
+
+  assign decided_source = omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.faults.source != ErrSrcNone
+      ? omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.faults.source : completer_source;
+
   always @(posedge clk) begin
     if (rst_n && completer_entry_done) begin
-      completion_cov.sample(omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.status,
-                            omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.faults.source,
+      completion_cov.sample(omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.status, decided_source,
                             completer_wr_err);
       if (omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.status == StatusOk) begin
         stop_cov.sample(omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.stop);
@@ -274,6 +295,8 @@ module omp_tb_cover
   end
 
   // SLOT EVENTS
+  // A load end is taken from the loader's load_end, one cycle ahead of done_o, because the
+  // slot state already holds the outcome when done_o rises.
   omp_slot_info_t [1:0] slot_info;
   logic                 loader_accept;
   logic                 loader_bad_shape;
@@ -287,9 +310,9 @@ module omp_tb_cover
   assign slot_info        = omp_tb_top.u_dut.slot_info;
   assign loader_accept    = omp_tb_top.u_dut.u_dict_store.u_loader.accept;
   assign loader_bad_shape = omp_tb_top.u_dut.u_dict_store.u_loader.bad_shape;
-  assign loader_done      = omp_tb_top.u_dut.u_dict_store.u_loader.done_o;
+  assign loader_done      = omp_tb_top.u_dut.u_dict_store.u_loader.load_end;
   assign loader_slot      = omp_tb_top.u_dut.u_dict_store.u_loader.slot_q;
-  assign loader_status    = omp_tb_top.u_dut.u_dict_store.u_loader.status_o;
+  assign loader_status    = omp_tb_top.u_dut.u_dict_store.u_loader.final_status;
   assign start_slot       = omp_tb_top.u_dut.u_dict_store.u_loader.desc_i.slot;
   assign busy_refused     = omp_tb_top.u_dut.u_job_mgr.u_regs.access
       && omp_tb_top.u_dut.u_job_mgr.u_regs.apb_req_i.pwrite

@@ -174,10 +174,17 @@ test-summary:
 	done; exit $$status
 
 # COVERAGE
-# Line and branch figures of the RTL and the test plan's cover points, from the data files
-# of the instrumented default build's runs. A run that is missing or older than the testbench
-# runs first.
-COV_TB_DIR := build/cov
+# Line and branch figures of the RTL and the test plan's cover points, merged from the data
+# files that the default build's runs of make test leave beside their logs. A run that is
+# missing or older than the testbench runs first, so the target also works alone.
+# A line is a source line of a block that Verilator instruments. A branch is one arm of a
+# decision: each side of an if (an absent else too), of an else-if chain and of a ?:, and
+# each case item. Verilator files else-if and case arms among its line points, so report.py
+# counts those points as branches as well as lines. Verilator places no point in package
+# functions or in omp_top, which holds only instances and wires, and omp_ram_macro is read
+# by synthesis only, so the report lists these files as not measured. Verilator 5.052 never
+# counts an arm of an if inside a function that ends in a return (seen on a small case), so
+# such arms, mostly saturation in rounding functions, stay in the figures as missed.
 COV_DIR := $(TB_DIR)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_RCS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),$(TB_DIR)/build$(DEFAULT_BUILD)/$(t).rc)
@@ -186,9 +193,8 @@ COV_DATS := $(COV_RCS:.rc=.dat)
 .PHONY: coverage coverage-report
 
 coverage:
-	@$(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" -j$(JOBS) -k \
-	  $(subst $(TB_DIR)/,$(COV_TB_DIR)/,$(COV_RCS)); \
-	  $(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" coverage-report
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RCS); \
+	  $(MAKE) --no-print-directory coverage-report
 
 $(COV_RCS): $(TB_DIR)/build$(DEFAULT_BUILD)/%.rc: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	@$(MAKE) --no-print-directory run-$(DEFAULT_BUILD)-$*
@@ -197,13 +203,13 @@ coverage-report:
 	@mkdir -p $(COV_DIR)
 	@status=0; for f in $(COV_DATS); do \
 	  [ -s $$f ] || { echo "FAIL: no coverage data $$f"; status=1; }; \
-	done; [ $$status = 0 ] || { echo "coverage: FAILED"; exit 1; }
+	done; [ $$status = 0 ] || { echo "coverage: FAILED (is COV_FLAGS empty?)"; exit 1; }
 	@verilator_coverage -write $(COV_DIR)/merged.dat $(COV_DATS) > $(COV_DIR)/merge.log 2>&1 \
 	  || { cat $(COV_DIR)/merge.log; echo "coverage: FAILED"; exit 1; }
 	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; echo "coverage: FAILED"; exit 1; }
 	@python3 dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --rtl $(filter %.sv,$(RTL_SRCS))
+	  --missed $(COV_DIR)/missed.txt --rtl $(filter %.sv,$(RTL_SRCS))
 
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default

@@ -5,34 +5,53 @@ import collections
 import re
 import sys
 
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+LINE_ARMS = ("if", "else", "elsif", "case")
+
+
+class DataError(Exception):
+    pass
+
 
 def parse_points(path):
     points = collections.defaultdict(int)
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="latin-1") as data:
-        for line in data:
-            if line.startswith("#") or not line.strip():
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if not line.strip() or (number == 1 and line.startswith("# SystemC::Coverage")):
                 continue
-            match = pattern.match(line.rstrip("\n"))
+            match = POINT.match(line)
             if not match:
-                sys.exit(f"unparsed line in {path}: {line[:80]!r}")
+                raise DataError(f"{path}:{number}: unparsed line {line[:80]!r}")
             fields = {}
             for item in match.group(1).split("\x01"):
-                if "\x02" in item:
-                    key, value = item.split("\x02", 1)
-                    fields[key] = value
-            kind = fields.get("t", "")
-            page = fields.get("page", "")
-            if kind in ("line", "branch"):
-                key = (kind, fields["f"], int(fields["l"]), fields.get("n", ""),
-                       fields.get("o", ""), fields.get("S", ""), page.split("/", 1)[-1])
-            elif kind in ("covergroup", "user"):
-                key = (kind, fields.get("f", ""), int(fields.get("l", 0)), page,
-                       fields.get("h", ""), fields.get("bin", fields.get("o", "")), "")
-            else:
-                continue
-            points[key] += int(match.group(2))
+                if not item:
+                    continue
+                if "\x02" not in item:
+                    raise DataError(f"{path}:{number}: field without a value {item[:40]!r}")
+                key, value = item.split("\x02", 1)
+                fields[key] = value
+            points[point_key(fields, path, number)] += int(match.group(2))
     return points
+
+
+def point_key(fields, path, number):
+    kind = fields.get("t", "")
+    page = fields.get("page", "")
+    comment = fields.get("o", "")
+    try:
+        if kind == "branch" or kind == "line":
+            if kind == "line" and comment != "block" and comment not in LINE_ARMS:
+                raise DataError(f"{path}:{number}: line point of unknown form '{comment}'")
+            arm = kind == "branch" or comment in LINE_ARMS
+            return ("branch" if arm else "line", fields["f"], int(fields["l"]),
+                    fields.get("n", ""), comment, fields.get("S", ""), page.split("/", 1)[-1])
+        if kind in ("covergroup", "user"):
+            return (kind, fields["f"], int(fields["l"]), page, fields["h"],
+                    fields.get("bin", comment), "")
+    except KeyError as missing:
+        raise DataError(f"{path}:{number}: {kind} point without field {missing}") from None
+    raise DataError(f"{path}:{number}: point of unknown type '{kind}'")
 
 
 def span_lines(span, first):
@@ -46,8 +65,21 @@ def span_lines(span, first):
     return lines or {first}
 
 
+def rule_lines(lines, hit):
+    """A rule on a function's first line takes the whole function."""
+    if not re.match(r"\s*function\b", lines[hit - 1]):
+        return [hit]
+    end = next((i for i in range(hit, len(lines) + 1)
+                if re.match(r"\s*endfunction\b", lines[i - 1])), hit)
+    return range(hit, end + 1)
+
+
 def read_exclusions(path, failures):
-    """Lines of the form: file | text of the excluded line | reason."""
+    """Lines of the form: file | text of the excluded line [arm] | reason.
+
+    The optional arm (if, else, elsif, case, cond_then, cond_else, block) narrows the rule to
+    the points of that kind on the line.
+    """
     rules = []
     with open(path, encoding="utf-8") as table:
         for number, line in enumerate(table, 1):
@@ -57,10 +89,12 @@ def read_exclusions(path, failures):
             if len(parts) != 3 or not parts[0] or not parts[1]:
                 failures.append(f"{path}:{number}: not 'file | line text | reason'")
                 continue
-            if len(parts[2]) < 10:
+            if len(parts[2].split()) < 4:
                 failures.append(f"{path}:{number}: exclusion without a reason")
                 continue
-            rules.append((number, parts[0], parts[1]))
+            arm = re.match(r"^(.*?)\s*\[(\w+)\]$", parts[1])
+            text, kind = (arm.group(1), arm.group(2)) if arm else (parts[1], None)
+            rules.append((number, parts[0], text, kind))
     return rules
 
 
@@ -69,63 +103,84 @@ def main():
     parser.add_argument("data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--rtl", nargs="+", required=True)
+    parser.add_argument("--missed", help="file to list every line and branch without a hit")
     parser.add_argument("--cover-prefix", default="dv/tb/omp_tb_cover")
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
     args = parser.parse_args()
 
     failures = []
-    points = parse_points(args.data)
+    try:
+        points = parse_points(args.data)
+    except DataError as error:
+        print(f"FAIL: {error}")
+        print("coverage: FAILED")
+        return 1
     rtl = set(args.rtl)
 
-    # exclusions, matched on the text of a source line
+    # EXCLUSIONS
+    # A rule matches on the text of a source line and removes every point that starts there.
+    # A rule on the first line of a function removes every point of the function.
     excluded_at = collections.defaultdict(set)
     rules = read_exclusions(args.exclusions, failures)
-    for number, path, text in rules:
+    for number, path, text, arm in rules:
         if path not in rtl:
             failures.append(f"{args.exclusions}:{number}: {path} is not an RTL file")
             continue
         with open(path, encoding="utf-8") as source:
-            hits = [i for i, line in enumerate(source, 1) if text in line]
+            lines = source.readlines()
+        hits = [i for i, line in enumerate(lines, 1) if text in line]
         if not hits:
             failures.append(f"{args.exclusions}:{number}: no line of {path} holds '{text}'")
-        excluded_at[path].update((hit, number) for hit in hits)
+        for hit in hits:
+            excluded_at[path].update((line, arm, number) for line in rule_lines(lines, hit))
 
-    # Every instance of a module adds to the same points, so a point is hit when any instance
-    # hit it. A source line is hit when a line or branch point spanning it was hit.
+    # LINES AND BRANCHES
+    # The instances of a module add to the same lines, so a line or branch is hit when any
+    # instance hit it. A source line is hit when a line or branch point spanning it was hit.
     used_rules = set()
+    excluded = 0
     modules = {}
-    line_points = collections.defaultdict(lambda: collections.defaultdict(int))
-    branch_points = collections.defaultdict(dict)
+    line_counts = collections.defaultdict(lambda: collections.defaultdict(int))
+    branch_counts = collections.defaultdict(lambda: collections.defaultdict(int))
     for key, count in points.items():
         kind, path, first, column, comment, span, module = key
         if kind not in ("line", "branch") or path not in rtl:
             continue
-        rule = next((n for line, n in excluded_at[path] if line == first), None)
+        rule = next((n for line, arm, n in excluded_at[path]
+                     if line == first and arm in (None, comment)), None)
         if rule is not None:
             used_rules.add(rule)
+            excluded += 1
             continue
-        modules[path] = module
+        modules[path] = module.split("__", 1)[0]
         for line in span_lines(span, first):
-            line_points[path][line] = max(line_points[path][line], count)
+            line_counts[path][line] = max(line_counts[path][line], count)
         if kind == "branch":
-            branch_points[path][(first, column, comment)] = count
-    for number, path, text in rules:
+            arm = (first, column, comment)
+            branch_counts[path][arm] = max(branch_counts[path][arm], count)
+    for number, path, text, arm in rules:
         if number not in used_rules and path in rtl:
             failures.append(f"{args.exclusions}:{number}: excludes no coverage point")
 
-    # figures per module and for the whole RTL
-    print(f"{'module':<22} {'lines':>15} {'branches':>15}")
+    print(f"{'module':<22} {'lines':>18} {'branches':>18}")
     total = [0, 0, 0, 0]
+    missed = []
     for path in sorted(modules, key=lambda p: modules[p]):
-        lines = line_points[path]
-        branches = branch_points[path]
+        lines = line_counts[path]
+        branches = branch_counts[path]
         figures = [sum(1 for c in lines.values() if c), len(lines),
                    sum(1 for c in branches.values() if c), len(branches)]
         total = [a + b for a, b in zip(total, figures)]
         print(f"{modules[path]:<22} {percent(figures[0], figures[1])} "
               f"{percent(figures[2], figures[3])}")
+        missed += [f"{path}:{line} line" for line in sorted(lines) if not lines[line]]
+        missed += [f"{path}:{arm[0]} branch {arm[2]} (column {arm[1]})"
+                   for arm in sorted(branches) if not branches[arm]]
     print(f"{'whole RTL':<22} {percent(total[0], total[1])} {percent(total[2], total[3])}")
+    print(f"{excluded} points excluded by {len(used_rules)} rules of {args.exclusions}")
+    for path in sorted(rtl - set(modules)):
+        print(f"not measured, no coverage point in the data: {path}")
     if total[1] == 0 or total[3] == 0:
         failures.append("no RTL line or branch point in the data")
     else:
@@ -133,10 +188,12 @@ def main():
             failures.append(f"line coverage below {args.line_target:.0f} %")
         if 100.0 * total[2] / total[3] < args.branch_target:
             failures.append(f"branch coverage below {args.branch_target:.0f} %")
-    for path in sorted(set(args.rtl) - set(modules)):
-        print(f"no point left in {path}")
+    if args.missed:
+        with open(args.missed, "w", encoding="utf-8") as out:
+            out.writelines(entry + "\n" for entry in missed)
+        print(f"{len(missed)} lines and branches without a hit listed in {args.missed}")
 
-    # cover points of the test plan
+    # COVER POINTS OF THE TEST PLAN
     bins = [(key, count) for key, count in points.items()
             if key[0] in ("covergroup", "user") and key[1].startswith(args.cover_prefix)]
     empty = sorted(key for key, count in bins if count == 0)
@@ -155,8 +212,9 @@ def main():
 
 
 def percent(hit, total):
-    value = 100.0 * hit / total if total else 0.0
-    return f"{hit:>5}/{total:<5} {value:5.1f}%"
+    if not total:
+        return f"{'none':>18}"
+    return f"{hit:>6}/{total:<6} {100.0 * hit / total:5.1f}%"
 
 
 if __name__ == "__main__":

@@ -212,3 +212,120 @@ task test_slot_events();
   collect_all();
   drain_check();
 endtask
+
+// A SECOND FAULT AFTER AN ABORT
+// The victim waits behind a long job with one of its reads held back. It is aborted while
+// that read is outstanding, and the read then ends in SLVERR. The abort decides the
+// status, and the read error follows it in the error log with its own code.
+task later_fault(bit on_descriptor);
+  job_t victim;
+  longint unsigned low;
+  longint unsigned high;
+  longint unsigned issued;
+  longint unsigned aborted_at;
+  string what;
+  what = on_descriptor ? "descriptor read error after an abort" :
+      "pilot read error after an abort";
+  $display("case: %s", what);
+  snap_counters();
+  u_mem.clear_events();
+  submit_healthy(0, long_k);
+  submit_healthy(1, 3);
+  victim = jobs[$];
+  low  = on_descriptor ? sq_entry(victim.pos) : victim.pilot_addr;
+  high = on_descriptor ? sq_entry(victim.pos) + DescBytes - 1 : pilot_end(victim);
+  u_mem.add_delay_range(low, high, 300, 1'b1, 1'b0);
+  u_mem.add_error_range(low, low + 15, RespSlverr, 1'b1, 1'b0, 1);
+  expect_fault(victim.pos, StatusAborted, ErrSrcAbort, !on_descriptor);
+  submit_healthy(0, 2);
+  doorbell();
+
+  wait_event(AxiEventAr, low, high, issued, what);
+  wait_cycles(8);
+  abort_pos(victim.pos, aborted_at);
+  collect_errors();
+
+  check(job_last_response(victim, 1'b0) > aborted_at, {what, ": the read ended before the abort"});
+  check_admission(job_last_response(victim, 1'b0), victim.pos, what);
+  expect_job_log(on_descriptor ? ErrSrcDescRead : ErrSrcPilotRead,
+                 on_descriptor ? StatusDescReadErr : StatusPilotReadErr, victim.pos, victim.tag,
+                 !on_descriptor, {what, ", second entry"});
+  check_error_irq(1'b1, what);
+  check_counters(3, 1, 1, 0, 1, 0, 0, 0, what);
+  expect_job_log_empty(what);
+  u_mem.clear_delay_ranges();
+  u_mem.clear_error_ranges();
+endtask
+
+task test_later_faults();
+  error_setup(20, 40, 0);
+  later_fault(1'b1);
+  later_fault(1'b0);
+  drain_check();
+endtask
+
+// SATURATING COUNTERS
+// Four billion jobs are out of reach, so CNT_JOBS is preset to two below its top through the
+// error log's counter flops. Three more jobs must leave it at 0xFFFFFFFF.
+task test_counter_saturation();
+  error_setup();
+  @(negedge clk);
+  u_dut.u_job_mgr.u_regs.u_errlog.counter_q[omp_jm_pkg::CntJobs] = 32'hFFFF_FFFD;
+  u_apb.read_check(RegCntJobs, 32'hFFFF_FFFD, 32'hFFFF_FFFF, "CNT_JOBS after the preset");
+
+  submit_healthy(0, 2);
+  doorbell();
+  collect_all();
+  u_apb.read_check(RegCntJobs, 32'hFFFF_FFFE, 32'hFFFF_FFFF, "CNT_JOBS one below the top");
+  submit_healthy(1, 2);
+  submit_healthy(0, 3);
+  submit_healthy(1, 1);
+  doorbell();
+  collect_all();
+  wait_cycles(2000);
+  u_apb.read_check(RegCntJobs, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "CNT_JOBS saturated");
+  u_apb.read_check(RegCqTail, cq_head, 32'h1FF, "CQ_TAIL after the saturating jobs");
+  u_apb.read_check(RegSqHead, sq_tail, 32'h1FF, "SQ_HEAD after the saturating jobs");
+  u_apb.read_check(RegStatus, 0, 32'h1, "STATUS.BUSY after the saturating jobs");
+endtask
+
+// LOADS WHILE THE SCRUBBER RUNS
+// The scrubber runs at an interval of one cycle from reset on, so it is due while both slots
+// are EMPTY, and it meets each load start in the middle of a walk. Every word of slot 0
+// carries a single-bit fault, so its walk is mostly write-backs when the reload of slot 0
+// starts. A write-back of an old word after the load start would corrupt the new contents,
+// and the jobs on both slots must match the model.
+task test_load_while_scrubbing();
+  int unsigned m;
+  int unsigned n;
+  logic [31:0] value;
+  m = 16;
+  n = 2 * Cfg.lanes;
+  u_mem.configure(10, 40, 10);
+  host_init();
+  u_apb.write(RegScrubInterval, 1);
+  wait_cycles(100);
+  load_random_dictionary(0, m, n);
+  load_random_dictionary(1, 20, n);
+
+  for (int round = 0; round < 3; round++) begin
+    for (int b = 0; b < Cfg.lanes; b++)
+    for (int unsigned a = 0; a < full_words(m, n); a++) bank_flip(b, a, 39'h1 << ($urandom % 39));
+    bank_sync();
+    wait_cycles(40 + 37 * round);
+    load_random_dictionary(0, m, n);
+    submit_healthy(0, 3);
+    submit_healthy(1, 3);
+    doorbell();
+    collect_all();
+  end
+
+  u_apb.write(RegScrubInterval, 0);
+  wait_cycles(256);
+  u_apb.read_check(RegCntEccFatal, 0, 32'hFFFF_FFFF, "CNT_ECC_FATAL after loads beside the scrubber");
+  u_apb.read(RegCntEccCorrected, value);
+  check(value != 0, "no single-bit fault corrected before the reloads");
+  read_log();
+  expect_log_empty("loads beside the scrubber");
+  drain_check();
+endtask

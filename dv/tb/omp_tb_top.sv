@@ -209,6 +209,9 @@ module omp_tb_top
       "burst_pilot_errors": env.test_burst_pilot_errors();
       "burst_load_errors": env.test_burst_load_errors();
       "burst_write_errors": env.test_burst_write_errors();
+      "later_faults": env.test_later_faults();
+      "counter_saturation": env.test_counter_saturation();
+      "load_while_scrubbing": env.test_load_while_scrubbing();
       default: fail($sformatf("unknown test %s", test));
     endcase
     env.finish_test();

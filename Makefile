@@ -12,6 +12,7 @@ FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load l
 FULL_TESTS += pilot_address_checks abort_sweep
 FULL_TESTS += full_ring lone_write_errors watchdog_prefetched slot_events
 FULL_TESTS += refused_load_race burst_pilot_errors burst_load_errors burst_write_errors
+FULL_TESTS += later_faults counter_saturation load_while_scrubbing
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 LANES32_TESTS += fuzz-seed4
@@ -89,11 +90,12 @@ $(LINT_RUNS): lint-%:
 	exit $$status
 
 # TEST
-# make test builds every testbench plain. make coverage builds the default build again in its
-# own folder, instrumented for line, branch and user coverage, and every run of that build
-# writes its own data file beside its log.
+# The default build is compiled with line, branch and user coverage and the cover points, and
+# every run writes its own data file beside its log, so make coverage reuses the runs of
+# make test. COV_FLAGS= gives a plain default build. A change of flags alone does not rebuild
+# a testbench, so a plain build goes in a TB_DIR of its own.
 COV_ON_FLAGS := --coverage-line --coverage-user
-COV_FLAGS ?=
+COV_FLAGS ?= $(COV_ON_FLAGS)
 COV_CPP := dv/coverage/omp_cov_exit.cpp
 COV_VLT := dv/coverage/tb_off.vlt
 cov_on = $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS)))
@@ -108,13 +110,19 @@ test:
 	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
 	  $(MAKE) --no-print-directory test-summary
 
+# The default build's run-once code is compiled without the optimizer. With coverage on it
+# holds one function of about 40,000 coverage inserts, and gcc -O1 had not finished it after
+# 50 minutes. -CFLAGS would reach that code too, so the levels go in through Verilator's
+# makefile.
+TB_OPT_DEFAULT = -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0"
+
 tb-bins: $(TB_BINS)
 
 $(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_TB_SRCS) $(COV_CPP) $(COV_VLT) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(@D)
 	@echo "== compile testbench, build $*"
 	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) \
-	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) -CFLAGS "$(TB_OPT)",--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
+	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) $(TB_OPT_DEFAULT),--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(call cov_args,$*) -f $(RTL_F) $(TB_SRCS) $(call cov_srcs,$*) \
 	  $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
 	  || { tail -n 40 $(@D)/compile.log; exit 1; }
@@ -187,10 +195,17 @@ test-summary:
 	done; exit $$status
 
 # COVERAGE
-# Line and branch figures of the RTL and the test plan's cover points, from the data files
-# of the instrumented default build's runs. A run that is missing or older than the testbench
-# runs first.
-COV_TB_DIR := build/cov
+# Line and branch figures of the RTL and the test plan's cover points, merged from the data
+# files that the default build's runs of make test leave beside their logs. A run that is
+# missing or older than the testbench runs first, so the target also works alone.
+# A line is a source line of a block that Verilator instruments. A branch is one arm of a
+# decision: each side of an if (an absent else too), of an else-if chain and of a ?:, and
+# each case item. Verilator files else-if and case arms among its line points, so report.py
+# counts those points as branches as well as lines. Verilator places no point in package
+# functions or in omp_top, which holds only instances and wires, and omp_ram_macro is read
+# by synthesis only, so the report lists these files as not measured. Verilator 5.052 never
+# counts an arm of an if inside a function that ends in a return (seen on a small case), so
+# such arms, mostly saturation in rounding functions, stay in the figures as missed.
 COV_DIR := $(TB_DIR)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_RCS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),$(TB_DIR)/build$(DEFAULT_BUILD)/$(t).rc)
@@ -199,9 +214,8 @@ COV_DATS := $(COV_RCS:.rc=.dat)
 .PHONY: coverage coverage-report
 
 coverage:
-	@$(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" -j$(JOBS) -k \
-	  $(subst $(TB_DIR)/,$(COV_TB_DIR)/,$(COV_RCS)); \
-	  $(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" coverage-report
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RCS); \
+	  $(MAKE) --no-print-directory coverage-report
 
 $(COV_RCS): $(TB_DIR)/build$(DEFAULT_BUILD)/%.rc: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	@$(MAKE) --no-print-directory run-$(DEFAULT_BUILD)-$*
@@ -210,13 +224,13 @@ coverage-report:
 	@mkdir -p $(COV_DIR)
 	@status=0; for f in $(COV_DATS); do \
 	  [ -s $$f ] || { echo "FAIL: no coverage data $$f"; status=1; }; \
-	done; [ $$status = 0 ] || { echo "coverage: FAILED"; exit 1; }
+	done; [ $$status = 0 ] || { echo "coverage: FAILED (is COV_FLAGS empty?)"; exit 1; }
 	@verilator_coverage -write $(COV_DIR)/merged.dat $(COV_DATS) > $(COV_DIR)/merge.log 2>&1 \
 	  || { cat $(COV_DIR)/merge.log; echo "coverage: FAILED"; exit 1; }
 	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; echo "coverage: FAILED"; exit 1; }
 	@python3 dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --rtl $(filter %.sv,$(RTL_SRCS))
+	  --missed $(COV_DIR)/missed.txt --rtl $(filter %.sv,$(RTL_SRCS))
 
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default

@@ -60,7 +60,7 @@ memory traffic on one 128-bit AXI4 manager port.
 The test command is:
 
 ```
-make lint test elab formal mutants-ci
+make lint test coverage elab formal mutants-ci
 ```
 
 `.ci/run` installs what the flow needs (zlib1g-dev with apt, NumPy and

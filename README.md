@@ -65,7 +65,7 @@ make lint test coverage elab formal mutants-ci
 
 `.ci/run` installs what the flow needs (zlib1g-dev with apt, NumPy and
 softfloatpy with pip, for the user only, so an empty HOME works), runs
-these five targets one after another and prints the wall time of each.
+these six targets one after another and prints the wall time of each.
 
 - `make lint` reads `rtl/omp.f` through `dv/lint/omp_lint_top.sv` and runs
   Verilator `--lint-only -Wall` (waivers with their reasons in

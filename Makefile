@@ -6,12 +6,13 @@ FULL_TESTS := smoke random back_to_back ring_wrap backpressure desc_checks regis
 	reset cycle_target zero_pilots tied_atoms duplicate_column shapes pivot_limit
 FULL_TESTS += ecc_dict ecc_qstore ecc_pilot ecc_rstore ecc_loadbuf ecc_last
 FULL_TESTS += registers_b2b reset_b2b doorbell doorbell_b2b support corner_stops k_limits
-FULL_TESTS += fill_beside_jobs load_refused scrub_extent
+FULL_TESTS += fill_beside_jobs load_refused scrub_extent scrub_rows
 FULL_TESTS += axi_error_matrix pilot_error_prefetched abort_running abort_prefetched abort_prefetched_pilots abort_backsub watchdog_expiry watchdog_b2b watchdog_slow_predecessor completion_write_error result_backpressure reset_traffic
 FULL_TESTS += load_slot_in_use load_check_race load_failures abort_during_load load_bad_shape scrub capacity random_init
 FULL_TESTS += pilot_address_checks abort_sweep
 FULL_TESTS += full_ring lone_write_errors watchdog_prefetched slot_events
 FULL_TESTS += refused_load_race burst_pilot_errors burst_load_errors burst_write_errors
+FULL_TESTS += later_faults counter_saturation load_while_scrubbing
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 LANES32_TESTS += fuzz-seed4
@@ -50,9 +51,17 @@ VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-i
 	--top-module omp_tb_top -Idv/tb -LDFLAGS -lz
 
 TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
-TEST_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
+ALL_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t))) \
 	$(foreach t,$(LANES32_TESTS),run-1-$(t))
+# RUN ORDER
+# make -j starts runs in list order, so the longest go first and the last job does not
+# start late. The order follows the wall times that each run leaves in <test>.time; runs
+# not named here follow in their own order.
+LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b run-0-fill_beside_jobs run-1-capacity \
+	run-0-axi_error_matrix run-0-fuzz-seed2 run-0-fuzz-seed1 run-1-fuzz-seed4 run-0-abort_during_load \
+	run-0-scrub_extent run-0-shapes run-0-back_to_back run-0-random run-0-random-seed2 run-0-support
+TEST_RUNS := $(foreach r,$(LONG_RUNS),$(filter $(r),$(ALL_RUNS))) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
 .PHONY: all lint test elab study synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
@@ -81,21 +90,31 @@ $(LINT_RUNS): lint-%:
 	exit $$status
 
 # TEST
-# make test builds every testbench plain. make coverage builds the default build again in its
-# own folder, instrumented for line, branch and user coverage, and every run of that build
-# writes its own data file beside its log.
+# The default build is compiled with line, branch and user coverage and the cover points, and
+# every run writes its own data file beside its log, so make coverage reuses the runs of
+# make test. COV_FLAGS= gives a plain default build. A change of flags alone does not rebuild
+# a testbench, so a plain build goes in a TB_DIR of its own.
 COV_ON_FLAGS := --coverage-line --coverage-user
-COV_FLAGS ?=
+COV_FLAGS ?= $(COV_ON_FLAGS)
 COV_CPP := dv/coverage/omp_cov_exit.cpp
 COV_VLT := dv/coverage/tb_off.vlt
 cov_on = $(and $(filter $(1),$(DEFAULT_BUILD)),$(strip $(COV_FLAGS)))
 cov_args = $(if $(call cov_on,$(1)),$(COV_FLAGS) $(COV_VLT))
 cov_srcs = $(if $(call cov_on,$(1)),$(COV_TB_SRCS) $(abspath $(COV_CPP)))
 
+# Each run waits only for its own testbench, so runs of the small builds fill the cores while
+# the default build compiles. Results of an earlier make test are removed first, so a run
+# whose testbench fails to compile has no exit code and fails the summary.
 test:
-	@$(MAKE) --no-print-directory -j$(JOBS) -k tb-bins unit-bins
+	@rm -f $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/*.rc) $(TB_DIR)/unit_*.rc
 	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
 	  $(MAKE) --no-print-directory test-summary
+
+# The default build's run-once code is compiled without the optimizer. With coverage on it
+# holds one function of about 40,000 coverage inserts, and gcc -O1 had not finished it after
+# 50 minutes. -CFLAGS would reach that code too, so the levels go in through Verilator's
+# makefile.
+TB_OPT_DEFAULT = -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0"
 
 tb-bins: $(TB_BINS)
 
@@ -103,24 +122,27 @@ $(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_T
 	@mkdir -p $(@D)
 	@echo "== compile testbench, build $*"
 	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) \
-	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) -CFLAGS "$(TB_OPT)",--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
+	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) $(TB_OPT_DEFAULT),--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(call cov_args,$*) -f $(RTL_F) $(TB_SRCS) $(call cov_srcs,$*) \
 	  $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
 	  || { tail -n 40 $(@D)/compile.log; exit 1; }
 
 test-runs: $(TEST_RUNS)
 
-# Each run leaves a log and an exit code and never stops the others.
+$(foreach b,$(BUILDS),$(eval $(filter run-$(b)-%,$(TEST_RUNS)): $(TB_DIR)/build$(b)/Vomp_tb_top))
+
+# Each run leaves a log, an exit code and its wall time in seconds, and never stops the others.
 $(TEST_RUNS): run-%:
 	@b=$(word 1,$(subst -, ,$*)); t=$(subst $(word 1,$(subst -, ,$*))-,,$*); \
 	  dir=$(TB_DIR)/build$$b; test=$${t%-seed*}; seed=$(SEED); \
 	  [ "$$test" != "$$t" ] && seed=$${t##*-seed}; \
-	  rm -f $$dir/$$t.dat; \
+	  rm -f $$dir/$$t.dat $$dir/$$t.time; start=$$(date +%s); \
 	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$$test +SEED=$$seed \
 	    +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$dir/$$t.dat \
 	    > $$dir/$$t.log 2>&1; \
 	  echo $$? > $$dir/$$t.rc; \
-	  echo "   ran build $$b $$t: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
+	  echo $$(( $$(date +%s) - start )) > $$dir/$$t.time; \
+	  echo "   ran build $$b $$t in $$(cat $$dir/$$t.time) s: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
 
 # Unit testbenches compile beside the top-level ones.
 UNIT_BINS := $(addprefix unit-bin-,$(notdir $(UNIT_DIRS)))
@@ -133,21 +155,26 @@ $(UNIT_BINS): unit-bin-%:
 	@$(MAKE) --no-print-directory -C dv/unit/$* build > $(TB_DIR)/unit_$*_build.log 2>&1 \
 	  || { tail -n 40 $(TB_DIR)/unit_$*_build.log; exit 1; }
 
-unit-tests:
-	@mkdir -p $(TB_DIR)
-	@for d in $(UNIT_DIRS); do \
-	  name=$$(basename $$d); target=""; \
+# Each unit testbench runs as soon as its own builds are done, beside the top-level runs.
+UNIT_RUNS := $(addprefix unit-run-,$(notdir $(UNIT_DIRS)))
+.PHONY: $(UNIT_RUNS)
+
+unit-tests: $(UNIT_RUNS)
+
+$(UNIT_RUNS): unit-run-%: unit-bin-%
+	@d=dv/unit/$*; target=""; \
 	  grep -q '^run:' $$d/Makefile && target=run; \
 	  [ -z "$$target" ] && grep -q '^test:' $$d/Makefile && target=test; \
-	  [ -z "$$target" ] && continue; \
-	  $(MAKE) --no-print-directory -C $$d $$target > $(TB_DIR)/unit_$$name.log 2>&1; \
-	  echo $$? > $(TB_DIR)/unit_$$name.rc; \
-	  echo "   ran unit $$name: exit $$(cat $(TB_DIR)/unit_$$name.rc)"; \
-	done
+	  [ -n "$$target" ] || exit 0; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -C $$d $$target > $(TB_DIR)/unit_$*.log 2>&1; \
+	  echo $$? > $(TB_DIR)/unit_$*.rc; \
+	  echo $$(( $$(date +%s) - start )) > $(TB_DIR)/unit_$*.time; \
+	  echo "   ran unit $* in $$(cat $(TB_DIR)/unit_$*.time) s: exit $$(cat $(TB_DIR)/unit_$*.rc)"
 
 # A run passes when it exits with zero and its last line reports no failed check.
 test-summary:
-	@status=0; printf '\n%-8s %-14s %-8s %s\n' build test result checks; \
+	@status=0; printf '\n%-8s %-24s %-8s %6s  %s\n' build test result time checks; \
 	for r in $(TEST_RUNS); do \
 	  b=$$(echo $$r | cut -d- -f2); t=$$(echo $$r | cut -d- -f3-); \
 	  log=$(TB_DIR)/build$$b/$$t.log; rc=$$(cat $(TB_DIR)/build$$b/$$t.rc 2>/dev/null || echo 1); \
@@ -155,22 +182,30 @@ test-summary:
 	  if [ "$$rc" = 0 ] && [[ "$$line" =~ ' 0 failed' ]]; then result=PASS; \
 	  elif grep -q "^$$b:$$t " $(KNOWN_FAILURES) 2>/dev/null; then result=KNOWN; \
 	  else result=FAIL; status=1; fi; \
-	  printf '%-8s %-14s %-8s %s\n' $$b $$t $$result "$${line:-no summary line, exit $$rc}"; \
+	  time=$$(cat $(TB_DIR)/build$$b/$$t.time 2>/dev/null || echo -); \
+	  printf '%-8s %-24s %-8s %5s s  %s\n' $$b $$t $$result $$time "$${line:-no summary line, exit $$rc}"; \
 	done; \
 	for d in $(UNIT_DIRS); do \
-	  name=$$(basename $$d); [ -f $(TB_DIR)/unit_$$name.rc ] || continue; \
-	  rc=$$(cat $(TB_DIR)/unit_$$name.rc); \
+	  name=$$(basename $$d); rc=$$(cat $(TB_DIR)/unit_$$name.rc 2>/dev/null || echo none); \
+	  time=$$(cat $(TB_DIR)/unit_$$name.time 2>/dev/null || echo -); \
 	  if [ "$$rc" = 0 ]; then result=PASS; \
 	  elif grep -q "^unit:$$name " $(KNOWN_FAILURES) 2>/dev/null; then result=KNOWN; \
 	  else result=FAIL; status=1; fi; \
-	  printf '%-8s %-14s %-8s %s\n' unit $$name $$result "exit $$rc"; \
+	  printf '%-8s %-24s %-8s %5s s  %s\n' unit $$name $$result $$time "exit $$rc"; \
 	done; exit $$status
 
 # COVERAGE
-# Line and branch figures of the RTL and the test plan's cover points, from the data files
-# of the instrumented default build's runs. A run that is missing or older than the testbench
-# runs first.
-COV_TB_DIR := build/cov
+# Line and branch figures of the RTL and the test plan's cover points, merged from the data
+# files that the default build's runs of make test leave beside their logs. A run that is
+# missing or older than the testbench runs first, so the target also works alone.
+# A line is a source line of a block that Verilator instruments. A branch is one arm of a
+# decision: each side of an if (an absent else too), of an else-if chain and of a ?:, and
+# each case item. Verilator files else-if and case arms among its line points, so report.py
+# counts those points as branches as well as lines. Verilator places no point in package
+# functions or in omp_top, which holds only instances and wires, and omp_ram_macro is read
+# by synthesis only, so the report lists these files as not measured. Verilator 5.052 never
+# counts an arm of an if inside a function that ends in a return (seen on a small case), so
+# such arms, mostly saturation in rounding functions, stay in the figures as missed.
 COV_DIR := $(TB_DIR)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_RCS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),$(TB_DIR)/build$(DEFAULT_BUILD)/$(t).rc)
@@ -179,9 +214,8 @@ COV_DATS := $(COV_RCS:.rc=.dat)
 .PHONY: coverage coverage-report
 
 coverage:
-	@$(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" -j$(JOBS) -k \
-	  $(subst $(TB_DIR)/,$(COV_TB_DIR)/,$(COV_RCS)); \
-	  $(MAKE) --no-print-directory TB_DIR=$(COV_TB_DIR) COV_FLAGS="$(COV_ON_FLAGS)" coverage-report
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RCS); \
+	  $(MAKE) --no-print-directory coverage-report
 
 $(COV_RCS): $(TB_DIR)/build$(DEFAULT_BUILD)/%.rc: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	@$(MAKE) --no-print-directory run-$(DEFAULT_BUILD)-$*
@@ -190,13 +224,13 @@ coverage-report:
 	@mkdir -p $(COV_DIR)
 	@status=0; for f in $(COV_DATS); do \
 	  [ -s $$f ] || { echo "FAIL: no coverage data $$f"; status=1; }; \
-	done; [ $$status = 0 ] || { echo "coverage: FAILED"; exit 1; }
+	done; [ $$status = 0 ] || { echo "coverage: FAILED (is COV_FLAGS empty?)"; exit 1; }
 	@verilator_coverage -write $(COV_DIR)/merged.dat $(COV_DATS) > $(COV_DIR)/merge.log 2>&1 \
 	  || { cat $(COV_DIR)/merge.log; echo "coverage: FAILED"; exit 1; }
 	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; echo "coverage: FAILED"; exit 1; }
 	@python3 dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --rtl $(filter %.sv,$(RTL_SRCS))
+	  --missed $(COV_DIR)/missed.txt --rtl $(filter %.sv,$(RTL_SRCS))
 
 # ELABORATION
 # Yosys must find no latch, loop, undriven or multiply driven net in any build. The default

@@ -130,9 +130,10 @@ ram-check:
 	@grep -qE '^[0-9]+ passed, 0 failed$$' $(WORK)/ram_check/sim.log
 
 # PLACE AND ROUTE
-# The block is laid out unit by unit, smallest first. Units past about 40,000 cells run at
-# the smallest build that keeps their structure. The argmax tree stays at the default build
-# (32,801 cells), and the adder tree, orthogonalizer and dictionary store take LANES=32.
+# The block is laid out unit by unit, smallest first. A unit past about 40,000 cells runs at
+# the smallest build that keeps its structure: LANES=32 for the adder tree, orthogonalizer
+# and dictionary store, and K_MAX=8 for the LS unit (76,162 cells at the default build).
+# The argmax tree has 32,801 cells at the default build, so it stays there.
 PNR_RUNS ?= omp_dma:0 omp_lane:0 omp_adder_tree:1 omp_seq:0 omp_job_mgr:0 omp_argmax_tree:0 \
 	omp_ls:3 omp_orth:1 omp_dict_store:1
 PNR_CORES ?= 3

@@ -132,7 +132,8 @@ ram-check:
 # PLACE AND ROUTE
 # The block is laid out unit by unit, smallest first. A unit past about 40,000 cells runs at
 # the smallest build that keeps its structure: LANES=32 for the adder tree, orthogonalizer
-# and dictionary store, and K_MAX=8 for the LS unit (76,162 cells at the default build).
+# and dictionary store, and K_MAX=8 for the LS unit (76,162 cells at the default build and
+# still 54,887 at K_MAX=8).
 # The argmax tree has 32,801 cells at the default build, so it stays there.
 PNR_RUNS ?= omp_dma:0 omp_lane:0 omp_adder_tree:1 omp_seq:0 omp_job_mgr:0 omp_argmax_tree:0 \
 	omp_ls:3 omp_orth:1 omp_dict_store:1

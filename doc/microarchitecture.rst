@@ -1,5 +1,6 @@
 Microarchitecture
-==========
+=================
+
 The engine is seven units around one complex MAC array. The job manager
 fetches work and writes results, the DMA owns the AXI4 port, the
 dictionary store holds two dictionary slots in 128 SECDED banks, and the
@@ -133,8 +134,10 @@ Sequencer
 The sequencer is split into modules that each own one part of the
 iteration:
 
-====================  ==============================================module                contents
-====================  ==============================================``omp_seq``           unit boundary, ECC of the array job, stop verdict,
+====================  ==================================================
+module                contents
+====================  ==================================================
+``omp_seq``           unit boundary, ECC of the array job, stop verdict,
                       LS wait
 ``omp_seq_fsm``       iteration state machine and its counters
 ``omp_seq_shape``     fold and group counts and step timings, fixed when
@@ -146,7 +149,7 @@ iteration:
                       the selection invariants
 ``omp_seq_ls``        LS ops built from tree sums, back substitution op
 ``omp_seq_done``      finished jobs, done order, kills and acknowledges
-====================  ==============================================
+====================  ==================================================
 
 A stop verdict or a kill of the array job squashes the slot pipe. The slot
 at the operand stage in that cycle still drives its operands, but its lane
@@ -257,8 +260,10 @@ LS unit operations
 while the unit cannot take the op, for instance while a back substitution
 still reads the R and z store.
 
-==============  ======================================================kind            effect
-==============  ======================================================``LsPivot``     s = binary32(value.re * 2^exponent). The pivot result for
+==============  ======================================================
+kind            effect
+==============  ======================================================
+``LsPivot``     s = binary32(value.re * 2^exponent). The pivot result for
                 column ``col`` leaves on ``pivot_valid_o``: accept when
                 s is not below the pivot threshold, and then the reciprocal
                 square root, its lane mantissa and shift. On accept the
@@ -270,6 +275,7 @@ still reads the R and z store.
                 ``rset`` together with the support list and ``energy``,
                 then pulses ``bs_done_valid_o``.
 ==============  ======================================================
+
 The job manager reads a result set through ``rd_set`` and ``rd_index``.
 Atom and coefficient (real part in bits 31:0) follow one cycle later, and
 ``rd_energy`` shows the set's final energy.
@@ -281,10 +287,10 @@ Dictionary loads
 dictionary store checks the shape first, and a refused load leaves every
 slot as it was. The register file applies the same shape rule at the
 START write, and only a start that passes it counts as a load start for a
-descriptor check in the same cycle. The job manager keeps ``slot_in_use`` high for a slot
-while any job that passed its check on that slot has not completed, and
-the load's first bank write waits until it is low. ``load_done`` pulses
-with the final ``load_status``. The job manager raises ``load_start``
+descriptor check in the same cycle. The job manager keeps ``slot_in_use``
+high for a slot while any job that passed its check on that slot has not
+completed, and the load's first bank write waits until it is low.
+``load_done`` pulses with the final ``load_status``. The job manager raises ``load_start``
 only while no load runs.
 
 A dictionary of M rows and N atoms fills the first E = ceil(M * N / LANES)
@@ -352,7 +358,10 @@ inputs, constrained only by the interface rules of this note, and the
 target fails unless every proof ends in PASS. A bounded proof (BMC) covers
 every input sequence from reset up to its depth. We chose each depth from
 cover statements in the harness, which name the step where the cases that
-matter are first reached. On two cores of a shared and
+matter are first reached. The steps given below come from those cover
+statements run in SymbiYosys cover mode outside ``make formal``, which
+runs the proofs only, so they are not rechecked when the RTL changes. On
+two cores of a shared and
 busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
 147 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
 assertions that a proof checks inside a module sit under ``FORMAL``
@@ -426,9 +435,10 @@ of a load in which no job holds it. The harness proves:
   finishes on the old contents.
 - Pilot buffer: a done never finds the pilot buffer still held by its own
   job without another reason to release it in that cycle
-  (``done_holds_buffer`` in ``omp_ring_fetch``). Without the sequencer's
-  rule that a done follows its job's ``pilot_free`` or a kill, the same
-  proof fails at step 15, which shows that the check is not vacuous.
+  (``done_holds_buffer`` in ``omp_ring_fetch``). A run of this proof
+  outside ``make formal``, with the harness's rule that a done follows its
+  job's ``pilot_free`` or a kill removed, failed at step 15, which shows
+  that the check is not vacuous.
 - Progress: a killed or failed place retires in the cycle its last read
   response arrives and is in the retire table in the next, and a job ready
   at CQ_TAIL is taken in the cycle the completer is free. With the
@@ -440,8 +450,8 @@ at step 17, a second retired job at step 15, and a job is offered while
 its slot is LOADING at step 14, so depth 24 covers these with room for
 backpressure. Two jobs held by the sequencer at once are first reached
 at step 24, just past the depth, so interleavings that need them are left
-to simulation. Depth 28 would take several minutes, against a budget of
-about four for the whole target.
+to simulation. Depth 28 is not run, because it would take several
+minutes against a budget of about four for the whole target.
 
 The DMA harness answers AR with free ready and R with beats of a free
 client ID that has a burst outstanding, oldest burst of that ID first,

@@ -217,11 +217,14 @@ Reference bounds
 
 The reference model follows this page operation by operation, so support,
 stop reason, counts, final energy and coefficients must all match the RTL
-bit for bit. Against double-precision OMP on the same data, the engine's
+bit for bit. The scoreboard of ``make test`` compares every job of every
+test this way. Against double-precision OMP on the same data, the engine's
 accuracy is measured rather than bounded, by the targets in the README.
 
 Columns of Q stay orthonormal to within ``|q(i)^H q(j) - delta(i,j)| <=
 2^-9`` (q read as Q1.15 fractions) while the pivot threshold is at least
-2^-10, its reset value. At 2^-12 near-parallel columns reach about 2^-8.4
-(``make study``). The testbench reads Q back after every job and
-checks that bound.
+2^-10, its reset value. The testbench reads Q back after every job,
+compares it with the model, and checks that bound on every job run at a
+threshold of 2^-10 or more. The worst case was measured on the reference
+model only, with near-parallel stress columns (``make study``). At a
+pivot threshold of 2^-12 those columns reach about 2^-8.4.

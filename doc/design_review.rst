@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in
-it and worked from the requirements and the plan alone. Each row is a
-failing case they showed, with the fix taken into the plan and the test or
-run that covers it. The tests named here are those of ``make test`` on the
+The architecture was reviewed before design work, independently of its
+writing and from the requirements and the architecture alone. Each row is
+a failing case the review showed, with the fix taken into the architecture
+and the test or run that covers it. The tests named here are those of ``make test`` on the
 default build unless another build or target is named. A run that fails on
 the design as it stands is listed in ``dv/known_failures.txt`` and in the
 known issues of the README. Where a covering run is narrower than the
@@ -84,10 +84,10 @@ row   failing case                                    severity  fix             
                                                                 a result set or its turn to write.
 ====  ==============================================  ========  ==========================================  ==========================================
 
-Review of the landed design
----------------------------
+Review of the built design
+--------------------------
 
-The landed job path was read unit by unit, and the top-level tests added
+The job path as built was read unit by unit, and the top-level tests added
 since then found more faults (rows 6 to 11).
 
 ====  ==============================================  ========  ==========================================  ==========================================

@@ -234,8 +234,8 @@ Result buffer
 ~~~~~~~~~~~~~
 
 A job that runs to its end on the array writes its result buffer at the
-result address: one header beat and then one beat per support entry, so
-16 * (S + 1) bytes for support size S.
+result address. The buffer holds one header beat and one beat per support
+entry, so 16 * (S + 1) bytes for support size S.
 
 ======  =======  ==============================================================
 beat    bits     field
@@ -596,10 +596,10 @@ Where two requests meet
   a check in its cycle sees both slots as they were.
 - A load ABORT that meets the end of the load has no effect, and the load
   ends with its own status.
-- A double-bit error in the R store and a kill of the same job in one
-  cycle, or the error first: the job completes ECC_UNCORRECTABLE. A kill
-  first: the job completes with the kill's status and the error is only
-  logged.
+- When a double-bit error in the R store comes before a kill of the same
+  job, or in the same cycle, the job completes ECC_UNCORRECTABLE. When
+  the kill comes first, the job completes with the kill's status and the
+  error is only logged.
 - A kill of a job in back substitution whose datapath work already ended
   ECC_UNCORRECTABLE leaves that status, and the kill is logged after the
   error.

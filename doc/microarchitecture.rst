@@ -63,7 +63,7 @@ Job handshake
   array is free for a new job. While it is high, the watchdog of the
   oldest job not yet accepted runs, whether or not that job is ready to be
   offered. This handshake is the one exception to the rule
-  above: the job manager raises ``job_valid`` only while ``job_ready`` is
+  above. The job manager raises ``job_valid`` only while ``job_ready`` is
   high, because a prefetched job that is aborted must be able to leave
   without reaching the sequencer. Once raised, ``job_valid`` holds until
   the transfer.
@@ -178,8 +178,8 @@ highest priority and are never refused. Lane l receives:
   of LANES inside the full atom groups.
 - ``DictRdCol``: entry (``fold`` * LANES + l, ``atom``) for any atom,
   full group or packed group. Lanes whose row is at or above the job's M
-  are masked: their banks are not enabled, they raise no ECC flag and they
-  read zero.
+  are masked, so their banks are not enabled, they raise no ECC flag and
+  they read zero.
 
 ``ecc_valid_o`` is high with the data when any enabled bank corrected a
 single-bit error or found a double-bit error, and carries the ring index

@@ -48,8 +48,8 @@ coefficients
 ==========================  ===========  =====================================
 
 Lane multipliers are 18 by 18 bits signed. Dictionary and Q operands are
-16-bit values sign-extended. Folds are invisible to the arithmetic: every
-sum below is an exact integer sum, whatever the order in which the lanes
+16-bit values sign-extended. Folds are invisible to the arithmetic, because
+every sum below is an exact integer sum, whatever the order in which the lanes
 and folds produce it.
 
 The working column has a fixed exponent because its norm never exceeds
@@ -199,7 +199,7 @@ With support size S, R x = z is solved in binary32 in column order.
    ``acc(i).im = fma(-R(i,k).re, x(k).im, acc(i).im)``,
    ``acc(i).im = fma(-R(i,k).im, x(k).re, acc(i).im)``.
 
-The coefficients x are in the pilots' units: y is close to the sum of
+The coefficients x are in the pilots' units, so y is close to the sum of
 x(k) times column i(k), with y and the columns read as Q1.15 fractions.
 
 Counts

@@ -149,6 +149,11 @@ job has no completion yet (SQ_HEAD differs from CQ_TAIL). STATUS.LOAD_BUSY
 is set from the cycle after a START write until the load ends, or until
 LOAD_DONE is set for a refused START.
 
+The datapath reads PIVOT_THRESHOLD, REJECT_LIMIT and STALL_RATIO each
+time it uses them, so a write while a job runs takes effect within that
+job. The host changes them only while STATUS.BUSY is clear when every job
+must see one setting.
+
 An access gets PSLVERR, and a write then has no effect, when:
 
 - the address is unmapped or not word-aligned,
@@ -469,8 +474,9 @@ WATCHDOG_LIMIT applies to the running count.
 An ABORT write names a ring index. It kills the job with that index with
 status ABORTED if the job is live, that is, its descriptor read has been
 issued and its datapath result is not yet final (its back substitution
-has not finished). Otherwise the write is ignored and counted in
-CNT_ABORTS_IGNORED, and the job completes with its own status. A job
+has not finished). Otherwise the write is ignored, counted in
+CNT_ABORTS_IGNORED and not logged, and the job completes with its own
+status. A job
 that is already killed or already failed is not live.
 
 A killed job stops its own datapath work, waits for its own outstanding

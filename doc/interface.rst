@@ -61,8 +61,8 @@ asynchronously, and its release is synchronized through two flops, so the
 engine leaves reset on the second rising edge of ``clk_i`` after
 ``rst_ni`` rises. Until then PREADY is low and every AXI valid and ready
 is low, so no port accepts a transfer. An APB transfer may start in any
-cycle, and one whose setup phase falls before the release is answered in
-the cycle after it.
+cycle. One whose setup phase falls before the release is answered with
+PREADY in the second cycle after the release.
 
 Reset returns every register to its reset value, clears both ring
 pointers, the completion sequence and the phase, the error log and the
@@ -383,22 +383,24 @@ Completion contents
 
 What a job writes depends on how far it got:
 
-================================  ==========================  ===================================
-outcome                           completion entry            result buffer
-================================  ==========================  ===================================
-OK                                tag, stop reason and        written in full
-                                  counts of the job
-ECC_UNCORRECTABLE                 as OK                       written with S + 1 beats, only the
-                                                              tag and status are defined
-RESULT_WRITE_ERR                  as OK                       undefined
-DESC_INVALID, DICT_NOT_READY,     tag, stop NONE, counts 0    not written
+==================================  ============================  ====================================
+outcome                             completion entry              result buffer
+==================================  ============================  ====================================
+OK                                  tag, stop reason and counts   written in full
+                                    of the job
+ECC_UNCORRECTABLE                   tag, stop reason and counts   written with S + 1 beats, only the
+                                    undefined                     tag and status are defined
+RESULT_WRITE_ERR                    as OK                         undefined
+DESC_INVALID, DICT_NOT_READY,       tag, stop NONE, counts 0      not written
 DICT_MISMATCH, PILOT_READ_ERR
-DESC_READ_ERR                     tag 0, stop NONE, counts 0  not written
-ABORTED, WATCHDOG before the      tag, stop NONE, counts 0    not written
+DESC_READ_ERR                       tag 0, stop NONE, counts 0    not written
+ABORTED or WATCHDOG before the      tag, stop NONE, counts 0      not written
 job's result was final
-WATCHDOG during the result write  as OK                       written in full, header status
-                                                              undefined
-================================  ==========================  ===================================
+ECC_UNCORRECTABLE of a job killed   tag, stop NONE, counts 0      not written
+after the error
+WATCHDOG during the result write    as OK                         written in full, header status
+                                                                  undefined
+==================================  ============================  ====================================
 
 "Counts" are the support size, the iteration count and the rejection
 count. A job whose descriptor read failed carries tag 0 whatever its
@@ -476,8 +478,7 @@ status ABORTED if the job is live, that is, its descriptor read has been
 issued and its datapath result is not yet final (its back substitution
 has not finished). Otherwise the write is ignored, counted in
 CNT_ABORTS_IGNORED and not logged, and the job completes with its own
-status. A job
-that is already killed or already failed is not live.
+status. A job that is already killed or already failed is not live.
 
 A killed job stops its own datapath work, waits for its own outstanding
 AXI responses, and completes in ring order. A killed job that had not

@@ -390,7 +390,8 @@ OK                                  tag, stop reason and counts   written in ful
                                     of the job
 ECC_UNCORRECTABLE                   tag, stop reason and counts   written with S + 1 beats, only the
                                     undefined                     tag and status are defined
-RESULT_WRITE_ERR                    as OK                         undefined
+RESULT_WRITE_ERR                    as OK                         written in full, with OK in the
+                                                                  header status
 DESC_INVALID, DICT_NOT_READY,       tag, stop NONE, counts 0      not written
 DICT_MISMATCH, PILOT_READ_ERR
 DESC_READ_ERR                       tag 0, stop NONE, counts 0    not written
@@ -398,8 +399,8 @@ ABORTED or WATCHDOG before the      tag, stop NONE, counts 0      not written
 job's result was final
 ECC_UNCORRECTABLE of a job killed   tag, stop NONE, counts 0      not written
 after the error
-WATCHDOG during the result write    as OK                         written in full, header status
-                                                                  undefined
+WATCHDOG during the result write    as OK                         written in full, header status OK or
+                                                                  WATCHDOG
 ==================================  ============================  ====================================
 
 "Counts" are the support size, the iteration count and the rejection

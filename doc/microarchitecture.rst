@@ -21,9 +21,7 @@ Conventions
   ready is low.
 - A fixed latency L means that an input presented in cycle t gives its
   output in cycle t + L.
-- ``rhu(x, s)`` is a right shift by s with the rounding bit added first,
-  ``(x + 2**(s-1)) >>> s`` for s > 0, and x itself for s = 0.
-  ``sat(x, w)`` clamps x to a w-bit two's complement range.
+- ``rhu`` and ``sat`` are the rounding and saturation of ``numerics.rst``.
 - Unit latencies are package constants in ``omp_pkg``. A unit that needs
   a different latency changes the constant, and the sequencer follows it.
 

@@ -35,23 +35,22 @@ client for the job manager.
 - A request is an ``omp_dma_req_t`` (16-byte aligned address, count of
   16-byte beats). A client has one request in flight at a time and issues
   the next one only after the previous one's done pulse.
-- The DMA cuts a request into INCR bursts of 16-byte beats that never cross
-  a 4 KiB boundary. Job bursts are at most 64 beats and load bursts at most
-  64 beats. At most 8 reads are outstanding, of which at most 2 are load
-  bursts, so a job read always finds a free slot.
+- The DMA cuts a request into bursts under the burst and outstanding-read
+  limits of ``interface.rst``. Because load bursts may hold only two of the
+  read places, a job read always finds a free one.
 - Read beats come back to the client in address order with ``beat_last``
   on the request's final beat. The descriptor and pilot clients take a beat
   in every cycle (they have no ready). The load client has a ready, and
   the DMA holds its beats in a two-burst load buffer whose space is
   reserved when the AR is issued, so RREADY stays high.
 - Every beat of a failed burst is still delivered. The done pulse comes
-  after the last beat and carries the first non-OKAY response seen
-  (SLVERR or DECERR), or OKAY.
+  after the last beat and carries the first SLVERR or DECERR response
+  seen, or OKAY.
 - A write request is followed by its data beats on a valid/ready channel
   with strobes and ``last``. Its done pulse comes once every B response of
   the request has arrived and carries the first non-OKAY response.
-- AXI IDs: descriptor reads 0, pilot reads 1, load reads 2, writes 0.
-  Read data is routed by RID. Bursts of one ID return in order.
+- Read data is routed to its client by RID, with the IDs of
+  ``interface.rst``. Bursts of one ID return in order.
 
 Job handshake
 -------------

@@ -144,8 +144,8 @@ the log is empty. Counters saturate at 0xFFFFFFFF and the lost count at
 0xFFFF. Only reset clears them. Events of one counter in the same cycle
 all count. The counters are defined in `Faults`_.
 
-STATUS.BUSY is set while a descriptor read is in progress or a consumed
-job has no completion yet (SQ_HEAD differs from CQ_TAIL). STATUS.LOAD_BUSY
+STATUS.BUSY is set while a descriptor is being read or checked, or a
+consumed job has no completion yet (SQ_HEAD differs from CQ_TAIL). STATUS.LOAD_BUSY
 is set from the cycle after a START write until the load ends, or until
 LOAD_DONE is set for a refused START.
 
@@ -565,7 +565,7 @@ stays bit-identical.
   is read. A scrubber correction counts when its word is written back.
 - CNT_ECC_FATAL counts one for every row read with a double-bit error.
 - A double-bit error read by a job makes it complete ECC_UNCORRECTABLE at
-  the end of its current phase, also when a stop test fires in the same
+  the end of its current datapath phase, also when a stop test fires in the same
   iteration, unless an earlier fault already decided its status.
 - A double-bit error in the load buffer ends the load READ_ERROR, which is
   then not counted in CNT_AXI_ERRORS.

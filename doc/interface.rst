@@ -145,9 +145,9 @@ the log is empty. Counters saturate at 0xFFFFFFFF and the lost count at
 all count. The counters are defined in `Faults`_.
 
 STATUS.BUSY is set while a descriptor is being read or checked, or a
-consumed job has no completion yet (SQ_HEAD differs from CQ_TAIL). STATUS.LOAD_BUSY
-is set from the cycle after a START write until the load ends, or until
-LOAD_DONE is set for a refused START.
+consumed job has no completion yet (SQ_HEAD differs from CQ_TAIL).
+STATUS.LOAD_BUSY is set from the cycle after a START write until the load
+ends, or until LOAD_DONE is set for a refused START.
 
 The datapath reads PIVOT_THRESHOLD, REJECT_LIMIT and STALL_RATIO each
 time it uses them, so a write while a job runs takes effect within that

@@ -123,9 +123,11 @@ row   failing case                                    severity  fix             
 9     A burst with several errored beats could count  minor     The specification counts errored transfers  ``burst_pilot_errors``,
       and log once per beat, and the specification              and logs one entry per transfer, and a      ``burst_load_errors``,
       did not say.                                              load reads to its end before READ_ERROR.    ``burst_write_errors``
-10    The scrubber read a double-bit word twice in    minor     The scrubber leaves a row at once when its  ``fuzz`` (random fault test). A word below
-      one step and counted it once in CNT_ECC_FATAL.            last flagged bank holds a double-bit word.  another flagged bank of its row is still
-                                                                                                            read twice and counted once (known issue).
+10    The scrubber read a double-bit word twice in    minor     A re-read of a row enables only the banks   ``scrub_rows`` (a double-bit word below
+      one step and counted it once in CNT_ECC_FATAL.            above the last write-back and leaves out    and above corrected banks, a lone
+                                                                the double-bit words already reported, so   double-bit word, counters and log exact),
+                                                                each is read and counted once per pass.     ``fuzz`` (random fault test, CNT_ECC_FATAL
+                                                                                                            exact with the scrubber on)
 11    A kill squashed the lane op at the operand      serious   A squash drops the write-back of a lane     ``abort_sweep`` (40 aborts over a job's
       stage but not its orthogonalizer write-back,              result together with its op.                run, fails on the design without the fix),
       so a product the array never computed was                                                             ``fuzz-seed4`` on build 1, which first

@@ -456,7 +456,9 @@ READ_ERROR, which comes before CRC_ERROR.
 The scrubber reads one row of every bank per step, every SCRUB_INTERVAL
 cycles, over the loaded rows of each VALID slot. It writes a corrected
 word back and leaves a double-bit word as it is, so that word is reported
-again on the next pass.
+again on the next pass. Each double-bit word is read once per pass. A
+scrub read that returns several double-bit words gives one log entry,
+which names the lowest of their banks.
 
 Faults
 ------

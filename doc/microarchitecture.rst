@@ -323,11 +323,13 @@ manager, which counts them, logs double-bit errors and decides job status:
 - The dictionary store flags datapath reads with the request's ring index
   (``ecc_valid_o``), and its scrubber reports each write-back and each
   double-bit word with slot, bank and address (``scrub_event_valid_o``).
-  A scrub step reads one row and handles its lowest flagged bank at or
-  above a floor. The row is read again only while a flagged bank remains
-  above the one handled, so a row whose only finding is a double-bit word
-  is read once per pass. A double-bit word below another flagged bank is
-  read again by the next step and is not reported again.
+  A scrub step reads one row and writes back its lowest corrected bank.
+  The row is read again for its next corrected bank, with a read mask
+  (``read_mask_o``) that enables only the banks above the last write-back
+  and leaves out every double-bit word already reported in the row, and
+  the row is left after its last write-back. A read that returns
+  double-bit words raises one report, naming the lowest of them, so each
+  double-bit word is read and counted once per pass.
 - The LS unit flags R-store reads of a back substitution with the solving
   job's ring index. The solve reads each off-diagonal entry twice, once
   for each of its two FMA steps, and every read that finds an error in

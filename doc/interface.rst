@@ -415,8 +415,11 @@ LOAD_CTRL with START and the slot. The engine copies the load registers
 at the START write, so later writes to them do not change a running load.
 A START is refused with BAD_SHAPE when M is outside 1 to M_MAX, N is
 outside 1 to N_MAX, or M * N is above 131,072, and then no slot changes.
-An accepted START moves the slot to LOADING at once, and SLOTn_SHAPE and
-SLOTn_DICT_ID show the new load's values from then on. Only one load runs
+An accepted START moves the slot to LOADING, and SLOTn_STATE,
+SLOTn_SHAPE and SLOTn_DICT_ID show the new load from the second cycle
+after the START write. A read in the transfer right after the START can
+therefore still show the slot as it was, while LOAD_STATUS already reads
+BUSY. Only one load runs
 at a time, and the other slot is never touched.
 
 Jobs that passed their check on the slot before the START finish on the

@@ -214,7 +214,7 @@ COV_DATS := $(COV_RCS:.rc=.dat)
 .PHONY: coverage coverage-report
 
 coverage:
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RCS); \
+	@$(MAKE) --no-print-directory -s -j$(JOBS) -k $(COV_RCS); \
 	  $(MAKE) --no-print-directory coverage-report
 
 $(COV_RCS): $(TB_DIR)/build$(DEFAULT_BUILD)/%.rc: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
@@ -259,7 +259,7 @@ $(ELAB_RUNS): elab-%:
 	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
 	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt)"
 
-# LOAD BESIDE JOBS (outside the per-landing CI for its run time)
+# LOAD BESIDE JOBS (outside CI for its run time)
 load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	@dir=$(TB_DIR)/build$(DEFAULT_BUILD); \
 	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=load_beside_jobs +SEED=$(SEED) \
@@ -267,7 +267,7 @@ load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	  rc=$$?; grep -E '^load beside jobs|^[0-9]+ passed, [0-9]+ failed$$' $$dir/load_beside_jobs.log; \
 	  exit $$rc
 
-# RANDOM SEEDS (outside the per-landing CI for its run time)
+# RANDOM SEEDS (outside CI for its run time)
 # The random fault test and the random test of every build run on FUZZ_SEEDS seeds from
 # FUZZ_FIRST_SEED, up to JOBS at a time, seed by seed so that a stopped run has covered
 # every build alike. The summary counts the runs that left an exit code.
@@ -301,7 +301,7 @@ fuzz-seeds-summary:
 	  [ $$failed = 0 ] || status=1; \
 	done; exit $$status
 
-# NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside the per-landing CI)
+# NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside CI)
 study:
 	python3 dv/scripts/omp_study.py
 
@@ -345,7 +345,7 @@ crossing: $(TARGET_BIN)
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS)
 
-# Every unit runs at the top level, so every unit's mutants run with every landing.
+# CI runs the mutants of every unit.
 MUTANT_UNITS := job_mgr seq orth corr_array ls dict_store dma
 
 mutants-ci:

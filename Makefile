@@ -64,7 +64,7 @@ LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b run-0-fill_beside_jobs run-1-
 TEST_RUNS := $(foreach r,$(LONG_RUNS),$(filter $(r),$(ALL_RUNS))) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
-.PHONY: all lint test elab study synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
+.PHONY: all lint test elab study model-test synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
 .PHONY: load-beside-jobs fuzz-seeds fuzz-seeds-summary
 .PHONY: $(TEST_RUNS)
 
@@ -304,6 +304,10 @@ fuzz-seeds-summary:
 # NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside CI)
 study:
 	python3 dv/scripts/omp_study.py
+
+# The C++ model against binary32 from SoftFloat, the NumPy OMP and the committed case files
+model-test:
+	python3 dv/model/test_model.py
 
 synth:
 	$(MAKE) -C syn synth

@@ -536,6 +536,9 @@ def check_dpi(rng):
 def check_vector_files():
     cases = ROOT / "dv/tests/cases"
     for jobs_file in sorted(cases.glob("*.jobs")):
+        # Target case files carry no expected results, since their testbench asks the model.
+        if "omp_reference.py" not in jobs_file.read_text().splitlines()[0]:
+            continue
         tokens = [line for line in jobs_file.read_text().splitlines() if not line.startswith("#")]
         tokens = " ".join(tokens).split()
         dict_lines = (cases / tokens[1]).read_text().splitlines()

@@ -84,11 +84,18 @@ module tb_omp_fp32 #(
   int           failed;
   string        cases_dir;
 
+  // The first line of every case file names its generator.
+  task automatic skip_header(int fd);
+    string line;
+    if ($fgets(line, fd) == 0 || line.substr(0, 1) != "//") $fatal(1, "case file without its header line");
+  endtask
+
   task automatic read_vectors();
     int fd;
     int n;
     fd = $fopen({cases_dir, "/fma.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/fma.txt", cases_dir);
+    skip_header(fd);
     num_fma = 0;
     while (num_fma < MaxVectors) begin
       n = $fscanf(
@@ -106,6 +113,7 @@ module tb_omp_fp32 #(
 
     fd = $fopen({cases_dir, "/from_int.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/from_int.txt", cases_dir);
+    skip_header(fd);
     num_cvt = 0;
     while (num_cvt < MaxVectors) begin
       n = $fscanf(fd, "%h %h %h\n", cvt_vec_v[num_cvt], cvt_vec_e[num_cvt], cvt_vec_r[num_cvt]);
@@ -116,6 +124,7 @@ module tb_omp_fp32 #(
 
     fd = $fopen({cases_dir, "/rsqrt.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/rsqrt.txt", cases_dir);
+    skip_header(fd);
     num_rsq = 0;
     while (num_rsq < MaxVectors) begin
       n = $fscanf(fd, "%h %h\n", rsq_vec_s[num_rsq], rsq_vec_r[num_rsq]);

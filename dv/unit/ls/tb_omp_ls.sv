@@ -244,6 +244,10 @@ module tb_omp_ls #(
     int n;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
+    begin
+      string header;
+      if ($fgets(header, fd) == 0 || header.substr(0, 1) != "//") $fatal(1, "%s has no header line", path);
+    end
     while (!$feof(
         fd
     )) begin

@@ -27,7 +27,9 @@ task check_completion(logic [127:0] entry, job_t job);
   failed_before = checks_failed;
   status = entry[79:72];
   stop = entry[83:80];
+`ifndef OMP_NETLIST
   check_q_capture(job, status);
+`endif
   check_eq(entry[63:32], next_sequence, {name, ": completion sequence"});
   check_eq(entry[103:96], job.pos % 256, {name, ": completion ring index"});
   check_eq(entry[95], job.pos < 256, {name, ": completion phase"});
@@ -250,6 +252,7 @@ function void note_model_job(job_t job, ref logic [31:0] pilots[]);
   q_bound_job[job.pos] = tune_pivot >= 32'h3A80_0000;
 endfunction
 
+`ifndef OMP_NETLIST
 function bit capture_matches(q_capture capture, job_t job);
   int unsigned differ = 0;
   for (int unsigned m = 0; m < job.m; m++)
@@ -357,3 +360,4 @@ function void compare_q(q_capture capture, job_t job, string name);
   end
   q_jobs_bounded++;
 endfunction
+`endif

@@ -91,9 +91,13 @@ module omp_tb_top
   else fail("irq_o high while rst_ni is low");
 `endif
 
+  // A netlist keeps none of the hierarchical names that the bank monitor, the fault
+  // injection and the Q capture reach, so the netlist build leaves them out.
+`ifndef OMP_NETLIST
 `include "omp_tb_bankmon.svh"
   // FAULT INJECTION AND MONITORS
 `include "omp_tb_backdoor.svh"
+`endif
 
   // HOST, SCOREBOARD AND TESTS
   // These tasks sit in a class because the simulator inlines module tasks at every call
@@ -102,6 +106,7 @@ module omp_tb_top
     `include "omp_tb_host.svh"
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
+`ifndef OMP_NETLIST
     `include "omp_tb_corner.svh"
     `include "omp_tb_slots.svh"
     `include "omp_tb_ecc.svh"
@@ -113,6 +118,7 @@ module omp_tb_top
     `include "omp_tb_fuzz.svh"
     `include "omp_tb_bursts.svh"
     `include "omp_tb_sweep.svh"
+`endif
   endclass
 
   omp_tb_env env;
@@ -134,6 +140,10 @@ module omp_tb_top
 
     // Only the reset test starts an access in the first cycle after the release.
     env.wait_cycles(4);
+`ifdef OMP_NETLIST
+    if (test == "smoke") env.test_smoke();
+    else fail($sformatf("test %s is not built for the netlist", test));
+`else
     case (test)
       "smoke": env.test_smoke();
       "random": env.test_random();
@@ -211,6 +221,7 @@ module omp_tb_top
       "burst_write_errors": env.test_burst_write_errors();
       default: fail($sformatf("unknown test %s", test));
     endcase
+`endif
     env.finish_test();
   end
 

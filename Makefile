@@ -320,6 +320,78 @@ mutants-ci:
 mutants-eqy:
 	python3 dv/mutants/run.py --jobs $(JOBS) --eqy-only
 
+# NETLIST SIMULATION (outside CI)
+# The synthesized top of one build runs smoke in the testbench under Verilator and leaves
+# reset from unknown state in Icarus. The netlist is not built here, because its synthesis
+# takes most of an hour: make -C syn synth-unit UNIT=omp_top BUILD=$(NETLIST_BUILD) writes it.
+NETLIST_BUILD ?= 1
+NETLIST ?= build/syn/results/asap7/omp_top/build$(NETLIST_BUILD)/1_2_yosys.v
+NETLIST_DIR := build/netlist
+NETLIST_CYCLES ?= 200
+NETLIST_TIMEOUT ?= 3600
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS := $(foreach g,AO INVBUF OA SIMPLE SEQ,\
+	$(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$(g)_RVT_TT_nldm_*.lib*))
+ASAP7_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_RAM_MODELS := $(shell cat syn/models/models.f)
+NETLIST_TB_BIN := $(NETLIST_DIR)/tb/Vomp_tb_top
+SUMMARY_LINE := ^[0-9]+ passed, [0-9]+ failed$$
+
+.PHONY: netlist-sim netlist-reset netlist-smoke netlist-present
+
+netlist-sim:
+	@status=0; \
+	  $(MAKE) --no-print-directory netlist-reset || status=1; \
+	  $(MAKE) --no-print-directory netlist-smoke || status=1; \
+	  echo "netlist-sim build $(NETLIST_BUILD): exit $$status"; exit $$status
+
+netlist-present:
+	@[ -s $(NETLIST) ] || { echo "FAIL: no netlist $(NETLIST)"; \
+	  echo "make -C syn synth-unit UNIT=omp_top BUILD=$(NETLIST_BUILD) writes it"; exit 1; }
+
+# The flow's netlist on the cell models, from unknown flop and RAM state.
+netlist-reset: netlist-present
+	@mkdir -p $(NETLIST_DIR)
+	@iverilog -g2012 -s omp_netlist_reset_tb -Idv/netlist -o $(NETLIST_DIR)/reset.vvp \
+	  dv/netlist/omp_netlist_reset_tb.sv $(NETLIST) $(ASAP7_MODELS) $(NETLIST_RAM_MODELS) \
+	  > $(NETLIST_DIR)/reset_compile.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/reset_compile.log; exit 1; }
+	@timeout $(NETLIST_TIMEOUT) vvp -n $(NETLIST_DIR)/reset.vvp +CYCLES=$(NETLIST_CYCLES) \
+	  > $(NETLIST_DIR)/reset.log 2>&1; rc=$$?; \
+	  grep -E '^FAIL|^control outputs' $(NETLIST_DIR)/reset.log; \
+	  line=$$(grep -E '$(SUMMARY_LINE)' $(NETLIST_DIR)/reset.log | tail -n 1); \
+	  if [ $$rc = 0 ] && [[ "$$line" =~ ^[1-9][0-9]*' passed, 0 failed'$$ ]]; then result=PASS; else result=FAIL; fi; \
+	  echo "netlist reset, Icarus: $$result, $${line:-no summary line}, exit $$rc"; [ $$result = PASS ]
+
+# Verilator cannot take the cell models, so Yosys gives every cell its Liberty function and
+# flattens the netlist around the RAM macros, whose models are compiled beside it. The flow
+# marks the kept modules keep_hierarchy, which flatten would honour, so the mark is cleared.
+$(NETLIST_DIR)/omp_top_netlist.v: $(NETLIST) | netlist-present
+	@mkdir -p $(NETLIST_DIR)
+	@TMPDIR=/tmp yosys -q -l $(NETLIST_DIR)/flatten.log -p 'read_liberty -ignore_miss_func $(ASAP7_LIBS); \
+	  read_verilog -lib $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -check -top omp_top; \
+	  setattr -mod -unset keep_hierarchy; flatten; hierarchy -top omp_top; opt_clean -purge; stat; \
+	  rename omp_top omp_top_netlist; write_verilog -noattr $@' \
+	  || { tail -n 20 $(NETLIST_DIR)/flatten.log; exit 1; }
+
+$(NETLIST_TB_BIN): $(NETLIST_DIR)/omp_top_netlist.v dv/netlist/omp_top.sv dv/netlist/omp_netlist_ports.svh \
+	$(TB_SRCS) $(TB_INCS) $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(@D)
+	@echo "== compile testbench on the netlist, build $(NETLIST_BUILD)"
+	@$(VERILATOR_TB) -GBUILD=$(NETLIST_BUILD) -DOMP_NETLIST -DOMP_NETLIST_BUILD=$(NETLIST_BUILD) \
+	  -Idv/netlist -Mdir $(@D) --build-jobs $(JOBS) -CFLAGS "$(TB_OPT_SHORT)" -CFLAGS "-I$(CURDIR)/dv/model" \
+	  rtl/omp_pkg.sv dv/netlist/omp_top.sv $(NETLIST_DIR)/omp_top_netlist.v $(NETLIST_RAM_MODELS) \
+	  $(TB_SRCS) $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
+	  || { tail -n 40 $(@D)/compile.log; exit 1; }
+
+netlist-smoke: netlist-present $(NETLIST_TB_BIN)
+	@timeout $(NETLIST_TIMEOUT) $(NETLIST_TB_BIN) +TEST=smoke +SEED=$(SEED) +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 > $(NETLIST_DIR)/smoke.log 2>&1; rc=$$?; \
+	  grep -E '^FAIL|^smoke job|^jobs:' $(NETLIST_DIR)/smoke.log; \
+	  line=$$(grep -E '$(SUMMARY_LINE)' $(NETLIST_DIR)/smoke.log | tail -n 1); \
+	  if [ $$rc = 0 ] && [[ "$$line" =~ ' 0 failed' ]]; then result=PASS; else result=FAIL; fi; \
+	  echo "netlist smoke, Verilator: $$result, $${line:-no summary line}, exit $$rc"; [ $$result = PASS ]
+
 # FORMAL
 # Every proof must end in PASS. A failed, undecided or timed-out proof fails the target, and
 # its log stays in build/formal/<proof>.

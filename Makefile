@@ -323,9 +323,14 @@ mutants-eqy:
 # NETLIST SIMULATION (outside CI)
 # The synthesized top of one build runs smoke in the testbench under Verilator and leaves
 # reset from unknown state in Icarus. The netlist is not built here, because its synthesis
-# takes most of an hour: make -C syn synth-unit UNIT=omp_top BUILD=$(NETLIST_BUILD) writes it.
+# takes most of an hour. It is the whole top if synth-unit wrote one, and otherwise the shell
+# of make synth linked with the repeated modules' own netlists.
 NETLIST_BUILD ?= 1
-NETLIST ?= build/syn/results/asap7/omp_top/build$(NETLIST_BUILD)/1_2_yosys.v
+NETLIST_RESULTS := build/syn/results/asap7
+NETLIST_WHOLE := $(NETLIST_RESULTS)/omp_top/build$(NETLIST_BUILD)/1_2_yosys.v
+NETLIST_LINKED := $(NETLIST_RESULTS)/omp_top/build$(NETLIST_BUILD)_shell/1_2_yosys.v \
+	$(foreach m,omp_lane omp_orth_lanes,$(NETLIST_RESULTS)/$(m)/build$(NETLIST_BUILD)/1_2_yosys.v)
+NETLIST ?= $(if $(wildcard $(NETLIST_WHOLE)),$(NETLIST_WHOLE),$(NETLIST_LINKED))
 NETLIST_DIR := build/netlist
 NETLIST_CYCLES ?= 200
 NETLIST_TIMEOUT ?= 3600
@@ -347,8 +352,10 @@ netlist-sim:
 	  echo "netlist-sim build $(NETLIST_BUILD): exit $$status"; exit $$status
 
 netlist-present:
-	@[ -s $(NETLIST) ] || { echo "FAIL: no netlist $(NETLIST)"; \
-	  echo "make -C syn synth-unit UNIT=omp_top BUILD=$(NETLIST_BUILD) writes it"; exit 1; }
+	@status=0; for f in $(NETLIST); do [ -s $$f ] || { echo "FAIL: no netlist $$f"; status=1; }; done; \
+	  [ $$status = 0 ] || echo "make -C syn synth-shell synth-repeated-omp_lane" \
+	    "synth-repeated-omp_orth_lanes BUILD=$(NETLIST_BUILD) writes the linked netlist"; \
+	  exit $$status
 
 # The flow's netlist on the cell models, from unknown flop and RAM state.
 netlist-reset: netlist-present
@@ -364,13 +371,16 @@ netlist-reset: netlist-present
 	  echo "netlist reset, Icarus: $$result, $${line:-no summary line}, exit $$rc"; [ $$result = PASS ]
 
 # Verilator cannot take the cell models, so Yosys gives every cell its Liberty function and
-# flattens the netlist around the RAM macros, whose models are compiled beside it. The flow
-# marks the kept modules keep_hierarchy, which flatten would honour, so the mark is cleared.
+# flattens the netlist around the RAM macros, whose models are compiled beside it. A linked
+# lane stays one module, so Verilator compiles it once for all its instances.
+NETLIST_KEEP := omp_lane
+
 $(NETLIST_DIR)/omp_top_netlist.v: $(NETLIST) | netlist-present
 	@mkdir -p $(NETLIST_DIR)
 	@TMPDIR=/tmp yosys -q -l $(NETLIST_DIR)/flatten.log -p 'read_liberty -ignore_miss_func $(ASAP7_LIBS); \
 	  read_verilog -lib $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -check -top omp_top; \
-	  setattr -mod -unset keep_hierarchy; flatten; hierarchy -top omp_top; opt_clean -purge; stat; \
+	  setattr -mod -unset keep_hierarchy; setattr -mod -set keep_hierarchy 1 $(NETLIST_KEEP); \
+	  flatten; hierarchy -top omp_top; opt_clean -purge; stat; \
 	  rename omp_top omp_top_netlist; write_verilog -noattr $@' \
 	  || { tail -n 20 $(NETLIST_DIR)/flatten.log; exit 1; }
 

@@ -19,11 +19,7 @@ module omp_top
 
   `include "omp_netlist_ports.svh"
 
-  // The netlist was synthesized for one build only.
-  if (Cfg != build_cfg(`OMP_NETLIST_BUILD)) begin : g_wrong_build
-    $error("testbench build differs from the netlist's build %0d", `OMP_NETLIST_BUILD);
-  end
-
+  // NETLIST
   omp_top_netlist u_netlist (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -68,7 +64,10 @@ module omp_top
     return errors;
   endfunction
 
+  // The netlist was synthesized for one build only.
   initial begin
+    if (Cfg != build_cfg(`OMP_NETLIST_BUILD))
+      $fatal(1, "testbench build differs from the netlist's build %0d", `OMP_NETLIST_BUILD);
     if (layout_errors() != 0) $fatal(1, "bus struct layout differs from omp_netlist_ports.svh");
   end
 

@@ -118,6 +118,7 @@ module omp_tb_top
     `include "omp_tb_fuzz.svh"
     `include "omp_tb_bursts.svh"
     `include "omp_tb_sweep.svh"
+    `include "omp_tb_scrubtests.svh"
 `endif
   endclass
 
@@ -196,6 +197,7 @@ module omp_tb_top
       end
       "load_refused": env.test_load_refused();
       "scrub_extent": env.test_scrub_extent();
+      "scrub_rows": env.test_scrub_rows();
       "axi_error_matrix": env.test_axi_error_matrix();
       "pilot_error_prefetched": env.test_pilot_error_prefetched();
       "abort_running": env.test_abort_running();
@@ -219,6 +221,9 @@ module omp_tb_top
       "burst_pilot_errors": env.test_burst_pilot_errors();
       "burst_load_errors": env.test_burst_load_errors();
       "burst_write_errors": env.test_burst_write_errors();
+      "later_faults": env.test_later_faults();
+      "counter_saturation": env.test_counter_saturation();
+      "load_while_scrubbing": env.test_load_while_scrubbing();
       default: fail($sformatf("unknown test %s", test));
     endcase
 `endif

@@ -357,7 +357,7 @@ mutants-eqy:
 # NETLIST SIMULATION (outside CI)
 # The synthesized top of one build runs smoke in the testbench under Verilator and leaves
 # reset from unknown state in Icarus. The netlist is not built here, because its synthesis
-# takes most of an hour. It is the whole top if synth-unit wrote one, and otherwise the shell
+# takes over an hour. It is the whole top if synth-unit wrote one, and otherwise the shell
 # of make synth linked with the repeated modules' own netlists.
 NETLIST_BUILD ?= 1
 NETLIST_RESULTS := build/syn/results/asap7
@@ -419,7 +419,7 @@ $(NETLIST_DIR)/omp_top_netlist.v: $(NETLIST) | netlist-present
 	  || { tail -n 20 $(NETLIST_DIR)/flatten.log; exit 1; }
 
 $(NETLIST_TB_BIN): $(NETLIST_DIR)/omp_top_netlist.v dv/netlist/omp_top.sv dv/netlist/omp_netlist_ports.svh \
-	$(TB_SRCS) $(TB_INCS) $(MODEL_SRCS) $(MODEL_HDRS)
+	rtl/omp_pkg.sv $(TB_SRCS) $(TB_INCS) $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(@D)
 	@echo "== compile testbench on the netlist, build $(NETLIST_BUILD)"
 	@$(VERILATOR_TB) -GBUILD=$(NETLIST_BUILD) -DOMP_NETLIST -DOMP_NETLIST_BUILD=$(NETLIST_BUILD) \

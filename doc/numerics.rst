@@ -48,8 +48,8 @@ coefficients
 ==========================  ===========  =====================================
 
 Lane multipliers are 18 by 18 bits signed. Dictionary and Q operands are
-16-bit values sign-extended. Folds are invisible to the arithmetic: every
-sum below is an exact integer sum, whatever the order in which the lanes
+16-bit values sign-extended. Folds are invisible to the arithmetic, because
+every sum below is an exact integer sum, whatever the order in which the lanes
 and folds produce it.
 
 The working column has a fixed exponent because its norm never exceeds
@@ -199,7 +199,7 @@ With support size S, R x = z is solved in binary32 in column order.
    ``acc(i).im = fma(-R(i,k).re, x(k).im, acc(i).im)``,
    ``acc(i).im = fma(-R(i,k).im, x(k).re, acc(i).im)``.
 
-The coefficients x are in the pilots' units: y is close to the sum of
+The coefficients x are in the pilots' units, so y is close to the sum of
 x(k) times column i(k), with y and the columns read as Q1.15 fractions.
 
 Counts
@@ -217,11 +217,14 @@ Reference bounds
 
 The reference model follows this page operation by operation, so support,
 stop reason, counts, final energy and coefficients must all match the RTL
-bit for bit. Against double-precision OMP on the same data, the engine's
+bit for bit. The scoreboard of ``make test`` compares every job of every
+test this way. Against double-precision OMP on the same data, the engine's
 accuracy is measured rather than bounded, by the targets in the README.
 
 Columns of Q stay orthonormal to within ``|q(i)^H q(j) - delta(i,j)| <=
 2^-9`` (q read as Q1.15 fractions) while the pivot threshold is at least
-2^-10, its reset value. At 2^-12 near-parallel columns reach about 2^-8.4
-(``make study``). The testbench reads Q back after every job and
-checks that bound.
+2^-10, its reset value. The testbench reads Q back after every job,
+compares it with the model, and checks that bound on every job run at a
+threshold of 2^-10 or more. The worst case was measured on the reference
+model only, with near-parallel stress columns (``make study``). At a
+pivot threshold of 2^-12 those columns reach about 2^-8.4.

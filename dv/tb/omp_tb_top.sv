@@ -91,9 +91,13 @@ module omp_tb_top
   else fail("irq_o high while rst_ni is low");
 `endif
 
+  // A netlist keeps none of the hierarchical names that the bank monitor, the fault
+  // injection and the Q capture reach, so the netlist build leaves them out.
+`ifndef OMP_NETLIST
 `include "omp_tb_bankmon.svh"
   // FAULT INJECTION AND MONITORS
 `include "omp_tb_backdoor.svh"
+`endif
 
   // HOST, SCOREBOARD AND TESTS
   // These tasks sit in a class because the simulator inlines module tasks at every call
@@ -102,6 +106,7 @@ module omp_tb_top
     `include "omp_tb_host.svh"
     `include "omp_tb_scoreboard.svh"
     `include "omp_tb_tests.svh"
+`ifndef OMP_NETLIST
     `include "omp_tb_corner.svh"
     `include "omp_tb_slots.svh"
     `include "omp_tb_ecc.svh"
@@ -114,6 +119,7 @@ module omp_tb_top
     `include "omp_tb_bursts.svh"
     `include "omp_tb_sweep.svh"
     `include "omp_tb_scrubtests.svh"
+`endif
   endclass
 
   omp_tb_env env;
@@ -135,6 +141,10 @@ module omp_tb_top
 
     // Only the reset test starts an access in the first cycle after the release.
     env.wait_cycles(4);
+`ifdef OMP_NETLIST
+    if (test == "smoke") env.test_smoke();
+    else fail($sformatf("test %s is not built for the netlist", test));
+`else
     case (test)
       "smoke": env.test_smoke();
       "random": env.test_random();
@@ -216,6 +226,7 @@ module omp_tb_top
       "load_while_scrubbing": env.test_load_while_scrubbing();
       default: fail($sformatf("unknown test %s", test));
     endcase
+`endif
     env.finish_test();
   end
 

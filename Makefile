@@ -64,7 +64,7 @@ LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b run-0-fill_beside_jobs run-1-
 TEST_RUNS := $(foreach r,$(LONG_RUNS),$(filter $(r),$(ALL_RUNS))) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
-.PHONY: all lint test elab study synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
+.PHONY: all lint test elab study model-test synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
 .PHONY: load-beside-jobs fuzz-seeds fuzz-seeds-summary
 .PHONY: $(TEST_RUNS)
 
@@ -214,7 +214,7 @@ COV_DATS := $(COV_RCS:.rc=.dat)
 .PHONY: coverage coverage-report
 
 coverage:
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RCS); \
+	@$(MAKE) --no-print-directory -s -j$(JOBS) -k $(COV_RCS); \
 	  $(MAKE) --no-print-directory coverage-report
 
 $(COV_RCS): $(TB_DIR)/build$(DEFAULT_BUILD)/%.rc: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
@@ -259,7 +259,7 @@ $(ELAB_RUNS): elab-%:
 	  || { grep -E "ERROR|Warning" $(ELAB_DIR)/yosys_b$*.log | tail -n 40; echo "elab build $*: FAILED"; exit 1; }
 	@echo "elab build $*: check passed, latches: $$(cat $(ELAB_DIR)/latches_b$*.txt)"
 
-# LOAD BESIDE JOBS (outside the per-landing CI for its run time)
+# LOAD BESIDE JOBS (outside CI for its run time)
 load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	@dir=$(TB_DIR)/build$(DEFAULT_BUILD); \
 	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=load_beside_jobs +SEED=$(SEED) \
@@ -267,7 +267,7 @@ load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	  rc=$$?; grep -E '^load beside jobs|^[0-9]+ passed, [0-9]+ failed$$' $$dir/load_beside_jobs.log; \
 	  exit $$rc
 
-# RANDOM SEEDS (outside the per-landing CI for its run time)
+# RANDOM SEEDS (outside CI for its run time)
 # The random fault test and the random test of every build run on FUZZ_SEEDS seeds from
 # FUZZ_FIRST_SEED, up to JOBS at a time, seed by seed so that a stopped run has covered
 # every build alike. The summary counts the runs that left an exit code.
@@ -301,9 +301,13 @@ fuzz-seeds-summary:
 	  [ $$failed = 0 ] || status=1; \
 	done; exit $$status
 
-# NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside the per-landing CI)
+# NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside CI)
 study:
 	python3 dv/scripts/omp_study.py
+
+# The C++ model against binary32 from SoftFloat, the NumPy OMP and the committed case files
+model-test:
+	python3 dv/model/test_model.py
 
 synth:
 	$(MAKE) -C syn synth
@@ -345,7 +349,7 @@ crossing: $(TARGET_BIN)
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS)
 
-# Every unit runs at the top level, so every unit's mutants run with every landing.
+# CI runs the mutants of every unit.
 MUTANT_UNITS := job_mgr seq orth corr_array ls dict_store dma
 
 mutants-ci:
@@ -353,6 +357,88 @@ mutants-ci:
 
 mutants-eqy:
 	python3 dv/mutants/run.py --jobs $(JOBS) --eqy-only
+
+# NETLIST SIMULATION (outside CI)
+# The synthesized top of one build runs smoke in the testbench under Verilator and leaves
+# reset from unknown state in Icarus. The netlist is not built here, because its synthesis
+# takes over an hour. It is the whole top if synth-unit wrote one, and otherwise the shell
+# of make synth linked with the repeated modules' own netlists.
+NETLIST_BUILD ?= 1
+NETLIST_RESULTS := build/syn/results/asap7
+NETLIST_WHOLE := $(NETLIST_RESULTS)/omp_top/build$(NETLIST_BUILD)/1_2_yosys.v
+NETLIST_LINKED := $(NETLIST_RESULTS)/omp_top/build$(NETLIST_BUILD)_shell/1_2_yosys.v \
+	$(foreach m,omp_lane omp_orth_lanes,$(NETLIST_RESULTS)/$(m)/build$(NETLIST_BUILD)/1_2_yosys.v)
+NETLIST ?= $(if $(wildcard $(NETLIST_WHOLE)),$(NETLIST_WHOLE),$(NETLIST_LINKED))
+NETLIST_DIR := build/netlist
+NETLIST_CYCLES ?= 200
+NETLIST_TIMEOUT ?= 3600
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS := $(foreach g,AO INVBUF OA SIMPLE SEQ,\
+	$(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_$(g)_RVT_TT_nldm_*.lib*))
+ASAP7_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_RAM_MODELS := $(shell cat syn/models/models.f)
+NETLIST_TB_BIN := $(NETLIST_DIR)/tb/Vomp_tb_top
+SUMMARY_LINE := ^[0-9]+ passed, [0-9]+ failed$$
+
+.PHONY: netlist-sim netlist-reset netlist-smoke netlist-present
+
+netlist-sim:
+	@status=0; \
+	  $(MAKE) --no-print-directory netlist-reset || status=1; \
+	  $(MAKE) --no-print-directory netlist-smoke || status=1; \
+	  echo "netlist-sim build $(NETLIST_BUILD): exit $$status"; exit $$status
+
+netlist-present:
+	@status=0; for f in $(NETLIST); do [ -s $$f ] || { echo "FAIL: no netlist $$f"; status=1; }; done; \
+	  [ $$status = 0 ] || echo "make -C syn synth-shell synth-repeated-omp_lane" \
+	    "synth-repeated-omp_orth_lanes BUILD=$(NETLIST_BUILD) writes the linked netlist"; \
+	  exit $$status
+
+# The flow's netlist on the cell models, from unknown flop and RAM state.
+netlist-reset: netlist-present
+	@mkdir -p $(NETLIST_DIR)
+	@iverilog -g2012 -s omp_netlist_reset_tb -Idv/netlist -o $(NETLIST_DIR)/reset.vvp \
+	  dv/netlist/omp_netlist_reset_tb.sv $(NETLIST) $(ASAP7_MODELS) $(NETLIST_RAM_MODELS) \
+	  > $(NETLIST_DIR)/reset_compile.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/reset_compile.log; exit 1; }
+	@timeout $(NETLIST_TIMEOUT) vvp -n $(NETLIST_DIR)/reset.vvp +CYCLES=$(NETLIST_CYCLES) \
+	  > $(NETLIST_DIR)/reset.log 2>&1; rc=$$?; \
+	  grep -E '^FAIL|^control outputs' $(NETLIST_DIR)/reset.log; \
+	  line=$$(grep -E '$(SUMMARY_LINE)' $(NETLIST_DIR)/reset.log | tail -n 1); \
+	  if [ $$rc = 0 ] && [[ "$$line" =~ ^[1-9][0-9]*' passed, 0 failed'$$ ]]; then result=PASS; else result=FAIL; fi; \
+	  echo "netlist reset, Icarus: $$result, $${line:-no summary line}, exit $$rc"; [ $$result = PASS ]
+
+# Verilator cannot take the cell models, so Yosys gives every cell its Liberty function and
+# flattens the netlist around the RAM macros, whose models are compiled beside it. A linked
+# lane stays one module, so Verilator compiles it once for all its instances.
+NETLIST_KEEP := omp_lane
+
+$(NETLIST_DIR)/omp_top_netlist.v: $(NETLIST) | netlist-present
+	@mkdir -p $(NETLIST_DIR)
+	@TMPDIR=/tmp yosys -q -l $(NETLIST_DIR)/flatten.log -p 'read_liberty -ignore_miss_func $(ASAP7_LIBS); \
+	  read_verilog -lib $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -check -top omp_top; \
+	  setattr -mod -unset keep_hierarchy; setattr -mod -set keep_hierarchy 1 $(NETLIST_KEEP); \
+	  flatten; hierarchy -top omp_top; opt_clean -purge; stat; \
+	  rename omp_top omp_top_netlist; write_verilog -noattr $@' \
+	  || { tail -n 20 $(NETLIST_DIR)/flatten.log; exit 1; }
+
+$(NETLIST_TB_BIN): $(NETLIST_DIR)/omp_top_netlist.v dv/netlist/omp_top.sv dv/netlist/omp_netlist_ports.svh \
+	rtl/omp_pkg.sv $(TB_SRCS) $(TB_INCS) $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(@D)
+	@echo "== compile testbench on the netlist, build $(NETLIST_BUILD)"
+	@$(VERILATOR_TB) -GBUILD=$(NETLIST_BUILD) -DOMP_NETLIST -DOMP_NETLIST_BUILD=$(NETLIST_BUILD) \
+	  -Idv/netlist -Mdir $(@D) --build-jobs $(JOBS) -CFLAGS "$(TB_OPT_SHORT)" -CFLAGS "-I$(CURDIR)/dv/model" \
+	  rtl/omp_pkg.sv dv/netlist/omp_top.sv $(NETLIST_DIR)/omp_top_netlist.v $(NETLIST_RAM_MODELS) \
+	  $(TB_SRCS) $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
+	  || { tail -n 40 $(@D)/compile.log; exit 1; }
+
+netlist-smoke: netlist-present $(NETLIST_TB_BIN)
+	@timeout $(NETLIST_TIMEOUT) $(NETLIST_TB_BIN) +TEST=smoke +SEED=$(SEED) +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 > $(NETLIST_DIR)/smoke.log 2>&1; rc=$$?; \
+	  grep -E '^FAIL|^smoke job|^jobs:' $(NETLIST_DIR)/smoke.log; \
+	  line=$$(grep -E '$(SUMMARY_LINE)' $(NETLIST_DIR)/smoke.log | tail -n 1); \
+	  if [ $$rc = 0 ] && [[ "$$line" =~ ' 0 failed' ]]; then result=PASS; else result=FAIL; fi; \
+	  echo "netlist smoke, Verilator: $$result, $${line:-no summary line}, exit $$rc"; [ $$result = PASS ]
 
 # FORMAL
 # Every proof must end in PASS. A failed, undecided or timed-out proof fails the target, and

@@ -1,5 +1,6 @@
 Microarchitecture
-==========
+=================
+
 The engine is seven units around one complex MAC array. The job manager
 fetches work and writes results, the DMA owns the AXI4 port, the
 dictionary store holds two dictionary slots in 128 SECDED banks, and the
@@ -20,9 +21,7 @@ Conventions
   ready is low.
 - A fixed latency L means that an input presented in cycle t gives its
   output in cycle t + L.
-- ``rhu(x, s)`` is a right shift by s with the rounding bit added first,
-  ``(x + 2**(s-1)) >>> s`` for s > 0, and x itself for s = 0.
-  ``sat(x, w)`` clamps x to a w-bit two's complement range.
+- ``rhu`` and ``sat`` are the rounding and saturation of ``numerics.rst``.
 - Unit latencies are package constants in ``omp_pkg``. A unit that needs
   a different latency changes the constant, and the sequencer follows it.
 
@@ -36,23 +35,22 @@ client for the job manager.
 - A request is an ``omp_dma_req_t`` (16-byte aligned address, count of
   16-byte beats). A client has one request in flight at a time and issues
   the next one only after the previous one's done pulse.
-- The DMA cuts a request into INCR bursts of 16-byte beats that never cross
-  a 4 KiB boundary. Job bursts are at most 64 beats and load bursts at most
-  64 beats. At most 8 reads are outstanding, of which at most 2 are load
-  bursts, so a job read always finds a free slot.
+- The DMA cuts a request into bursts under the burst and outstanding-read
+  limits of ``interface.rst``. Because load bursts may hold only two of the
+  read places, a job read always finds a free one.
 - Read beats come back to the client in address order with ``beat_last``
   on the request's final beat. The descriptor and pilot clients take a beat
   in every cycle (they have no ready). The load client has a ready, and
   the DMA holds its beats in a two-burst load buffer whose space is
   reserved when the AR is issued, so RREADY stays high.
 - Every beat of a failed burst is still delivered. The done pulse comes
-  after the last beat and carries the first non-OKAY response seen
-  (SLVERR or DECERR), or OKAY.
+  after the last beat and carries the first SLVERR or DECERR response
+  seen, or OKAY.
 - A write request is followed by its data beats on a valid/ready channel
   with strobes and ``last``. Its done pulse comes once every B response of
   the request has arrived and carries the first non-OKAY response.
-- AXI IDs: descriptor reads 0, pilot reads 1, load reads 2, writes 0.
-  Read data is routed by RID. Bursts of one ID return in order.
+- Read data is routed to its client by RID, with the IDs of
+  ``interface.rst``. Bursts of one ID return in order.
 
 Job handshake
 -------------
@@ -62,7 +60,7 @@ Job handshake
   array is free for a new job. While it is high, the watchdog of the
   oldest job not yet accepted runs, whether or not that job is ready to be
   offered. This handshake is the one exception to the rule
-  above: the job manager raises ``job_valid`` only while ``job_ready`` is
+  above. The job manager raises ``job_valid`` only while ``job_ready`` is
   high, because a prefetched job that is aborted must be able to leave
   without reaching the sequencer. Once raised, ``job_valid`` holds until
   the transfer.
@@ -133,8 +131,10 @@ Sequencer
 The sequencer is split into modules that each own one part of the
 iteration:
 
-====================  ==============================================module                contents
-====================  ==============================================``omp_seq``           unit boundary, ECC of the array job, stop verdict,
+====================  ==================================================
+module                contents
+====================  ==================================================
+``omp_seq``           unit boundary, ECC of the array job, stop verdict,
                       LS wait
 ``omp_seq_fsm``       iteration state machine and its counters
 ``omp_seq_shape``     fold and group counts and step timings, fixed when
@@ -146,7 +146,7 @@ iteration:
                       the selection invariants
 ``omp_seq_ls``        LS ops built from tree sums, back substitution op
 ``omp_seq_done``      finished jobs, done order, kills and acknowledges
-====================  ==============================================
+====================  ==================================================
 
 A stop verdict or a kill of the array job squashes the slot pipe. The slot
 at the operand stage in that cycle still drives its operands, but its lane
@@ -175,8 +175,8 @@ highest priority and are never refused. Lane l receives:
   of LANES inside the full atom groups.
 - ``DictRdCol``: entry (``fold`` * LANES + l, ``atom``) for any atom,
   full group or packed group. Lanes whose row is at or above the job's M
-  are masked: their banks are not enabled, they raise no ECC flag and they
-  read zero.
+  are masked, so their banks are not enabled, they raise no ECC flag and
+  they read zero.
 
 ``ecc_valid_o`` is high with the data when any enabled bank corrected a
 single-bit error or found a double-bit error, and carries the ring index
@@ -257,8 +257,10 @@ LS unit operations
 while the unit cannot take the op, for instance while a back substitution
 still reads the R and z store.
 
-==============  ======================================================kind            effect
-==============  ======================================================``LsPivot``     s = binary32(value.re * 2^exponent). The pivot result for
+==============  ======================================================
+kind            effect
+==============  ======================================================
+``LsPivot``     s = binary32(value.re * 2^exponent). The pivot result for
                 column ``col`` leaves on ``pivot_valid_o``: accept when
                 s is not below the pivot threshold, and then the reciprocal
                 square root, its lane mantissa and shift. On accept the
@@ -270,6 +272,7 @@ still reads the R and z store.
                 ``rset`` together with the support list and ``energy``,
                 then pulses ``bs_done_valid_o``.
 ==============  ======================================================
+
 The job manager reads a result set through ``rd_set`` and ``rd_index``.
 Atom and coefficient (real part in bits 31:0) follow one cycle later, and
 ``rd_energy`` shows the set's final energy.
@@ -281,10 +284,10 @@ Dictionary loads
 dictionary store checks the shape first, and a refused load leaves every
 slot as it was. The register file applies the same shape rule at the
 START write, and only a start that passes it counts as a load start for a
-descriptor check in the same cycle. The job manager keeps ``slot_in_use`` high for a slot
-while any job that passed its check on that slot has not completed, and
-the load's first bank write waits until it is low. ``load_done`` pulses
-with the final ``load_status``. The job manager raises ``load_start``
+descriptor check in the same cycle. The job manager keeps ``slot_in_use``
+high for a slot while any job that passed its check on that slot has not
+completed, and the load's first bank write waits until it is low.
+``load_done`` pulses with the final ``load_status``. The job manager raises ``load_start``
 only while no load runs.
 
 A dictionary of M rows and N atoms fills the first E = ceil(M * N / LANES)
@@ -320,11 +323,13 @@ manager, which counts them, logs double-bit errors and decides job status:
 - The dictionary store flags datapath reads with the request's ring index
   (``ecc_valid_o``), and its scrubber reports each write-back and each
   double-bit word with slot, bank and address (``scrub_event_valid_o``).
-  A scrub step reads one row and handles its lowest flagged bank at or
-  above a floor. The row is read again only while a flagged bank remains
-  above the one handled, so a row whose only finding is a double-bit word
-  is read once per pass. A double-bit word below another flagged bank is
-  read again by the next step and is not reported again.
+  A scrub step reads one row and writes back its lowest corrected bank.
+  The row is read again for its next corrected bank, with a read mask
+  (``read_mask_o``) that enables only the banks above the last write-back
+  and leaves out every double-bit word already reported in the row, and
+  the row is left after its last write-back. A read that returns
+  double-bit words raises one report, naming the lowest of them, so each
+  double-bit word is read and counted once per pass.
 - The LS unit flags R-store reads of a back substitution with the solving
   job's ring index. The solve reads each off-diagonal entry twice, once
   for each of its two FMA steps, and every read that finds an error in
@@ -352,7 +357,10 @@ inputs, constrained only by the interface rules of this note, and the
 target fails unless every proof ends in PASS. A bounded proof (BMC) covers
 every input sequence from reset up to its depth. We chose each depth from
 cover statements in the harness, which name the step where the cases that
-matter are first reached. On two cores of a shared and
+matter are first reached. The steps given below come from those cover
+statements run in SymbiYosys cover mode outside ``make formal``, which
+runs the proofs only, so they are not rechecked when the RTL changes. On
+two cores of a shared and
 busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
 147 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
 assertions that a proof checks inside a module sit under ``FORMAL``
@@ -426,9 +434,10 @@ of a load in which no job holds it. The harness proves:
   finishes on the old contents.
 - Pilot buffer: a done never finds the pilot buffer still held by its own
   job without another reason to release it in that cycle
-  (``done_holds_buffer`` in ``omp_ring_fetch``). Without the sequencer's
-  rule that a done follows its job's ``pilot_free`` or a kill, the same
-  proof fails at step 15, which shows that the check is not vacuous.
+  (``done_holds_buffer`` in ``omp_ring_fetch``). A run of this proof
+  outside ``make formal``, with the harness's rule that a done follows its
+  job's ``pilot_free`` or a kill removed, failed at step 15, which shows
+  that the check is not vacuous.
 - Progress: a killed or failed place retires in the cycle its last read
   response arrives and is in the retire table in the next, and a job ready
   at CQ_TAIL is taken in the cycle the completer is free. With the
@@ -440,8 +449,8 @@ at step 17, a second retired job at step 15, and a job is offered while
 its slot is LOADING at step 14, so depth 24 covers these with room for
 backpressure. Two jobs held by the sequencer at once are first reached
 at step 24, just past the depth, so interleavings that need them are left
-to simulation. Depth 28 would take several minutes, against a budget of
-about four for the whole target.
+to simulation. Depth 28 is not run, because it would take several
+minutes against a budget of about four for the whole target.
 
 The DMA harness answers AR with free ready and R with beats of a free
 client ID that has a burst outstanding, oldest burst of that ID first,

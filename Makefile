@@ -64,7 +64,7 @@ LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b run-0-fill_beside_jobs run-1-
 TEST_RUNS := $(foreach r,$(LONG_RUNS),$(filter $(r),$(ALL_RUNS))) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
-.PHONY: all lint test elab study model-test synth mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
+.PHONY: all lint test elab study model-test synth pnr mutants mutants-ci mutants-eqy tb-bins test-runs test-summary unit-tests clean
 .PHONY: load-beside-jobs fuzz-seeds fuzz-seeds-summary
 .PHONY: $(TEST_RUNS)
 
@@ -311,6 +311,10 @@ model-test:
 
 synth:
 	$(MAKE) -C syn synth
+
+# Every unit laid out alone, at the build that syn/Makefile gives it
+pnr:
+	$(MAKE) -C syn pnr
 
 # The full support set runs as one shard per dictionary file, side by side, and its
 # figure is the sum over the shards.

@@ -13,10 +13,16 @@ VARIANT   ?= build$(BUILD)
 # Variables given to this make stay out of the flow's own command line, which it re-splits.
 MAKEOVERRIDES :=
 
+# Every report must hold these sections and lines, each line with a number after its label.
+# The block run adds the whole block's figures.
 SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'worst setup path detail WC' \
 	'hold BC' 'worst hold paths BC' 'reset' 'end'
-GROUP_LINES := 'setup reg2reg' 'setup in2reg' 'setup reg2out' 'hold reg2reg' 'hold in2reg' \
-	'hold reg2out'
+GROUP_LINES := 'cells|standard cells' 'cells|standard cell area' 'cells|macros' \
+	'setup|reg2reg' 'setup|in2reg' 'setup|reg2out' 'hold|reg2reg' 'hold|in2reg' 'hold|reg2out'
+BLOCK_SECTIONS := 'block cells' 'block setup WC' 'block hold BC'
+BLOCK_LINES := 'block cells|standard cells' 'block cells|standard cell area' 'block cells|macros' \
+	'block cells|total area' 'block setup|reg2reg' 'block setup|in2reg' 'block setup|reg2out' \
+	'block hold|reg2reg' 'block hold|in2reg' 'block hold|reg2out'
 
 # SAT-based resource sharing did not finish on the full design in 45 minutes, so the
 # flow's own synthesis script runs with SHARE off, from a copy made in the work folder.
@@ -27,19 +33,18 @@ FLOW = cd $(WORK) && $(NICE) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefi
 	SYNTH_SCRIPT=$(SYNTH_SCRIPT) \
 	$(if $(filter-out 0,$(BUILD)),VERILOG_TOP_PARAMS='Cfg omp_pkg::build_cfg($(BUILD))') $(FLOW_ARGS)
 
-# Modules synthesized once each as their own netlist: the lane, instantiated for every lane,
-# and the lanes' residual and column registers, without which the rest of the block took
-# Yosys past 8 GB. Every instance of one takes the build's Cfg or no parameter at all, so
-# its own run builds the same netlist.
-REPEATED := omp_lane omp_orth_lanes
+# Modules synthesized once each as their own netlist: the lane and the orthogonalizer's
+# slice of residual and column registers, both instantiated once per lane. Every instance
+# of one takes the build's Cfg or no parameter at all, so its own run builds the same
+# netlist. synth-shell refuses a shell that breaks this.
+REPEATED := omp_lane omp_orth_slice
 
 SHELL_VARIANT := $(VARIANT)_shell
-space         := $(subst ,, )
 MODEL_DIR     := $(WORK)/models/$(VARIANT)
 RESULTS        = $(WORK)/results/asap7/$(1)/$(2)
 STA           ?= $(shell command -v sta)
 
-.PHONY: synth synth-shell synth-unit ram-check clean
+.PHONY: synth synth-shell synth-block synth-linked link synth-unit ram-check clean
 
 # SYNTHESIS AND TIMING
 $(SYNTH_SCRIPT): $(FLOW_HOME)/scripts/synth.tcl
@@ -57,26 +62,30 @@ define flow_step
 	  || { tail -n 30 $(WORK)/$(1)_$(2)_$(3).log; exit 1; }
 endef
 
-# Timing report of variant $(2) of $(1), with further flow variables in $(3). The report
-# must hold every section and a slack for every register and port group, or the run
-# counts as failed.
+# Timing report of variant $(2) of $(1), with further flow variables in $(3) and further
+# sections and lines in $(4) and $(5). A line is given as section and label, and the
+# section's corner is left out. A missing section, or a line without a number, fails the run.
 define report_run
 	@rm -f $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt
 	$(call flow_step,$(1),$(2),report,$(3) RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=omp_report run)
-	@rpt=$(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt; \
-	  status=0; for s in $(SECTIONS); do \
-	    grep -qx "== $$s" $$rpt 2>/dev/null || { echo "missing report section: $$s"; status=1; }; \
-	  done; \
-	  for g in $(GROUP_LINES); do \
-	    awk -v kind="$${g% *}" -v group="$${g#* }" '/^== / { section = $$2 } \
-	      section == kind && $$1 == group ":" && $$2 ~ /^-?[0-9.]+$$/ { found = 1 } \
-	      END { exit !found }' $$rpt 2>/dev/null || { echo "no $$g slack in the report"; status=1; }; \
-	  done; \
-	  [ $$status = 0 ] || exit 1; \
-	  awk '/^== worst setup path detail/ || /^== worst hold paths/ { skip = 1 } \
-	    /^== hold/ || /^== reset/ { skip = 0 } !skip' $$rpt; \
-	  echo "report: $$rpt"
+	@$(call report_check,$(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt,$(SECTIONS) $(4),$(GROUP_LINES) $(5))
+	@awk '/^== worst setup path detail/ || /^== worst hold paths/ { skip = 1 } \
+	  /^== hold/ || /^== block/ || /^== reset/ { skip = 0 } !skip' $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt
+	@echo "report: $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt"
 endef
+
+report_check = rpt=$(1); status=0; \
+	for s in $(2); do \
+	  grep -qx "== $$s" $$rpt 2>/dev/null || { echo "missing report section: $$s"; status=1; }; \
+	done; \
+	for g in $(3); do \
+	  awk -v kind="$${g%|*}" -v label="$${g\#*|}" '/^== / { section = substr($$0, 4); \
+	      sub(/ (WC|BC)$$/, "", section); next } \
+	    section == kind && index($$0, label ": ") == 1 \
+	      && substr($$0, length(label) + 3) ~ /^-?[0-9.]+( |$$)/ { found = 1 } \
+	    END { exit !found }' $$rpt 2>/dev/null || { echo "no $${g\#*|} in report section $${g%|*}"; status=1; }; \
+	done; \
+	[ $$status = 0 ]
 
 # Each repeated module is synthesized and timed alone, and leaves a timing model per corner.
 # The rest of the block is synthesized with them as black boxes and timed whole in OpenSTA
@@ -90,19 +99,55 @@ synth-repeated-%: $(SYNTH_SCRIPT)
 synth-shell: $(SYNTH_SCRIPT)
 	$(call flow_step,omp_top,$(SHELL_VARIANT),synth,SYNTH_BLACKBOXES='$(REPEATED)' \
 	  SYNTH_MINIMUM_KEEP_SIZE= $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v)
-	@# A black box keeps its instance's parameters, which OpenSTA's Verilog reader refuses.
-	@perl -0pi -e 's/\b($(subst $(space),|,$(REPEATED)))\s*#\((?:[^()]|\([^()]*\))*\)\s*/$$1 /g' \
-	  $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v
+	@python3 $(SYN_DIR)/netlist.py strip --rtl $(ROOT)/rtl --build $(BUILD) \
+	  $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v $(REPEATED)
 
-synth: synth-shell $(addprefix synth-repeated-,$(REPEATED))
+# Name, cells, area, macros and worst reg2reg setup and hold slack with their failing
+# endpoints, from a repeated module's own report, for the block run.
+model_figures = $(1) $$(awk '/^== / { section = $$2 } \
+	section == "cells" && /^standard cells:/ { cells = $$3 } \
+	section == "cells" && /^standard cell area:/ { area = $$4 } \
+	section == "cells" && /^macros:/ { macros = $$2 } \
+	section == "setup" && /^reg2reg:/ { setup = $$2; setup_failing = $$4 } \
+	section == "hold" && /^reg2reg:/ { hold = $$2; hold_failing = $$4 } \
+	END { print cells, area, macros, setup, setup_failing + 0, hold, hold_failing + 0 }' \
+	$(WORK)/reports/asap7/$(1)/$(VARIANT)/omp_synth.rpt)
+
+define block_run
 	@[ -x "$(STA)" ] || { echo "OpenSTA (sta) not found"; exit 1; }
 	@for m in $(REPEATED); do \
 	  grep -qx 'macros: 0' $(WORK)/reports/asap7/$$m/$(VARIANT)/omp_synth.rpt \
 	    || { echo "$$m holds macros, which its timing model would hide"; exit 1; }; \
+	  for c in WC BC; do [ -s $(MODEL_DIR)/$${m}_$$c.lib ] || { echo "no $$c model of $$m"; exit 1; }; done; \
 	done
 	$(call report_run,omp_top,$(SHELL_VARIANT),OPENROAD_EXE=$(STA) OMP_MODEL_DIR=$(MODEL_DIR) \
-	  OMP_MODELS="$(foreach m,$(REPEATED),$(m) $$(awk '/^standard cells:/ { print $$3 }' \
-	  $(WORK)/reports/asap7/$(m)/$(VARIANT)/omp_synth.rpt))")
+	  OMP_MODELS="$(foreach m,$(REPEATED),$(call model_figures,$(m)))",$(BLOCK_SECTIONS),$(BLOCK_LINES))
+endef
+
+synth: synth-shell $(addprefix synth-repeated-,$(REPEATED))
+	$(block_run)
+
+# The block run alone, on the shell, reports and models that the runs above left.
+synth-block:
+	$(block_run)
+
+# LINKED NETLIST
+# The shell and one netlist of each repeated module in one file, the whole top for netlist
+# simulation. It is meant for BUILD=1, because the default build's netlist is too large
+# to simulate.
+LINKED := $(call RESULTS,omp_top,$(VARIANT)_linked)/1_2_yosys.v
+
+define link_run
+	@python3 $(SYN_DIR)/netlist.py link $(call RESULTS,omp_top,$(SHELL_VARIANT))/1_2_yosys.v \
+	  $(foreach m,$(REPEATED),$(call RESULTS,$(m),$(VARIANT))/1_2_yosys.v) \
+	  --out $(LINKED) --modules $(REPEATED)
+endef
+
+synth-linked: synth-shell $(addprefix synth-repeated-,$(REPEATED))
+	$(link_run)
+
+link:
+	$(link_run)
 
 # A unit takes another build through its Cfg parameter, or its lane count through Lanes.
 # slang drops an override of a parameter the top does not have without a word, so a unit

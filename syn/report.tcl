@@ -1,9 +1,18 @@
 # LOAD
 # A unit is loaded by the flow in OpenROAD. The whole block is timed in OpenSTA alone,
 # because its repeated modules are black boxes that only their timing models describe
-# (OMP_MODELS, a list of name and cell count pairs, models in OMP_MODEL_DIR). Either way
-# the SDC is read as written, not the canonical copy, so its pre-placement reset rule holds.
-array set model_cells [expr {[info exists ::env(OMP_MODELS)] ? $::env(OMP_MODELS) : {}}]
+# (models in OMP_MODEL_DIR). OMP_MODELS gives each repeated module's figures from its own
+# run: name, cells, area, macros, then worst reg2reg setup slack and failing endpoints, then
+# the same for hold. Either way the SDC is read as written, not the canonical copy, so its
+# pre-placement reset rule holds.
+array set model_cells {}
+array set model_figures {}
+if {[info exists ::env(OMP_MODELS)]} {
+  foreach {name cells area macros setup setup_failing hold hold_failing} $::env(OMP_MODELS) {
+    set model_cells($name) $cells
+    set model_figures($name) [list $area $macros $setup $setup_failing $hold $hold_failing]
+  }
+}
 
 if {[llength [info commands ord::get_db]] > 0} {
   source $::env(SCRIPTS_DIR)/load.tcl
@@ -46,7 +55,7 @@ close [open $report w]
 
 # CELLS
 # Areas come from the slow corner's Liberty files, and macros are the memories among them.
-# A modelled instance counts with its own module's cells and area.
+# A modelled instance is counted apart, and its module's figures join in the block section.
 set std_cells 0
 array set model_count {}
 set std_area 0.0
@@ -65,8 +74,6 @@ while {[$leaves has_next]} {
   }
   if {[info exists model_cells($name)]} {
     incr model_count($name)
-    incr std_cells $model_cells($name)
-    set std_area [expr {$std_area + $cell_area($name)}]
   } elseif {$cell_memory($name)} {
     incr macros
     incr macro_count($name)
@@ -83,7 +90,7 @@ emit "design: $::env(DESIGN_NAME)"
 emit "standard cells: $std_cells"
 emit [format "standard cell area: %.1f um2" $std_area]
 foreach name [lsort [array names model_count]] {
-  emit "  $name instances: $model_count($name), $model_cells($name) cells each"
+  emit "  $name instances: $model_count($name)"
 }
 emit "macros: $macros"
 foreach name [lsort [array names macro_count]] {
@@ -112,26 +119,36 @@ set groups [list \
   reg2out $reg_clock_pins [all_outputs] \
   in2out $inputs [all_outputs]]
 
-# Worst slack of a group and its count of failing endpoints, or "none" without a path.
+# Worst slack of a group and its count of failing endpoints, or nothing without a path.
 proc group_slack {delay scene from to} {
   if {[llength $from] == 0 || [llength $to] == 0} {
-    return none
+    return {}
   }
   set ends [find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to \
     -group_path_count 1 -endpoint_path_count 1]
   if {[llength $ends] == 0} {
-    return none
+    return {}
   }
   set worst [get_property [lindex $ends 0] slack]
   set failing [find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max -0.001]
-  return [format "%.1f ps, %d failing endpoints" $worst [llength $failing]]
+  return [list $worst [llength $failing]]
 }
 
+proc slack_text {slack} {
+  if {[llength $slack] == 0} {
+    return none
+  }
+  return [format "%.1f ps, %d failing endpoints" {*}$slack]
+}
+
+array set group_result {}
+
 proc emit_groups {delay scene} {
-  upvar #0 groups groups
+  upvar #0 groups groups group_result group_result
   foreach {name from to} $groups {
-    emit "$name: [group_slack $delay $scene $from $to]"
+    set group_result($delay,$name) [group_slack $delay $scene $from $to]
+    emit "$name: [slack_text $group_result($delay,$name)]"
   }
 }
 
@@ -163,6 +180,66 @@ emit_groups min BC
 emit "== worst hold paths BC"
 report_checks -path_delay min -scenes BC -format summary -group_path_count 10 \
   -endpoint_path_count 1 >> $report
+
+# WHOLE BLOCK
+# The block holds the shell's own cells and every instance of each repeated module, taken
+# at that module's own figures. Paths inside a repeated module are timed only in its own
+# run, so the block's reg2reg slack is the worst of this run and those runs. Its in2reg and
+# reg2out paths are timed here, through the models.
+if {[array size model_figures] > 0} {
+  set block_cells $std_cells
+  set block_area $std_area
+  set block_macros $macros
+  emit "== block cells"
+  emit [format "shell: %d cells, %.1f um2, %d macros" $std_cells $std_area $macros]
+  foreach name [lsort [array names model_figures]] {
+    lassign $model_figures($name) area module_macros
+    set count [expr {[info exists model_count($name)] ? $model_count($name) : 0}]
+    set instances($name) $count
+    emit [format "%s: %d instances of %d cells, %.1f um2 and %d macros each" \
+      $name $count $model_cells($name) $area $module_macros]
+    incr block_cells [expr {$count * $model_cells($name)}]
+    set block_area [expr {$block_area + $count * $area}]
+    incr block_macros [expr {$count * $module_macros}]
+  }
+  emit "standard cells: $block_cells"
+  emit [format "standard cell area: %.1f um2" $block_area]
+  emit "macros: $block_macros"
+  emit [format "macro area: %.1f um2" $macro_area]
+  emit [format "total area: %.1f um2" [expr {$block_area + $macro_area}]]
+
+  foreach {delay scene title field} {max WC setup 2 min BC hold 4} {
+    emit "== block $title $scene"
+    foreach {name from to} $groups {
+      set slack $group_result($delay,$name)
+      set source "block run"
+      if {$name eq "reg2reg"} {
+        foreach module [lsort [array names model_figures]] {
+          lassign [lrange $model_figures($module) $field end] worst failing
+          if {![string is double -strict $worst]} {
+            continue
+          }
+          set failing [expr {$failing * $instances($module)}]
+          if {[llength $slack] == 0} {
+            set slack [list $worst $failing]
+            set source "$module own run"
+          } else {
+            if {$worst < [lindex $slack 0]} {
+              set source "$module own run"
+            }
+            set slack [list [expr {min($worst, [lindex $slack 0])}] \
+              [expr {[lindex $slack 1] + $failing}]]
+          }
+        }
+      }
+      if {[llength $slack] == 0} {
+        emit "$name: none"
+      } else {
+        emit "$name: [slack_text $slack] (worst from $source)"
+      }
+    }
+  }
+}
 
 emit "== reset"
 emit "Recovery and removal checks are off before placement: the synchronized reset is one"

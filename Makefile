@@ -365,13 +365,13 @@ mutants-eqy:
 # NETLIST SIMULATION (outside CI)
 # The synthesized top of one build runs smoke in the testbench under Verilator and leaves
 # reset from unknown state in Icarus. The netlist is not built here, because its synthesis
-# takes over an hour. It is the whole top if synth-unit wrote one, and otherwise the shell
-# of make synth linked with the repeated modules' own netlists.
+# is one of the long runs. It is the whole top if synth-unit wrote one, and otherwise the
+# shell of make synth linked with the repeated modules' own netlists by
+# make -C syn synth-linked.
 NETLIST_BUILD ?= 1
 NETLIST_RESULTS := build/syn/results/asap7
 NETLIST_WHOLE := $(NETLIST_RESULTS)/omp_top/build$(NETLIST_BUILD)/1_2_yosys.v
-NETLIST_LINKED := $(NETLIST_RESULTS)/omp_top/build$(NETLIST_BUILD)_shell/1_2_yosys.v \
-	$(foreach m,omp_lane omp_orth_lanes,$(NETLIST_RESULTS)/$(m)/build$(NETLIST_BUILD)/1_2_yosys.v)
+NETLIST_LINKED := $(NETLIST_RESULTS)/omp_top/build$(NETLIST_BUILD)_linked/1_2_yosys.v
 NETLIST ?= $(if $(wildcard $(NETLIST_WHOLE)),$(NETLIST_WHOLE),$(NETLIST_LINKED))
 NETLIST_DIR := build/netlist
 NETLIST_CYCLES ?= 200
@@ -395,8 +395,7 @@ netlist-sim:
 
 netlist-present:
 	@status=0; for f in $(NETLIST); do [ -s $$f ] || { echo "FAIL: no netlist $$f"; status=1; }; done; \
-	  [ $$status = 0 ] || echo "make -C syn synth-shell synth-repeated-omp_lane" \
-	    "synth-repeated-omp_orth_lanes BUILD=$(NETLIST_BUILD) writes the linked netlist"; \
+	  [ $$status = 0 ] || echo "make -C syn synth-linked BUILD=$(NETLIST_BUILD) writes the linked netlist"; \
 	  exit $$status
 
 # The flow's netlist on the cell models, from unknown flop and RAM state.
@@ -414,16 +413,19 @@ netlist-reset: netlist-present
 
 # Verilator cannot take the cell models, so Yosys gives every cell its Liberty function and
 # flattens the netlist around the RAM macros, whose models are compiled beside it. A linked
-# lane stays one module, so Verilator compiles it once for all its instances.
-NETLIST_KEEP := omp_lane
+# lane or orthogonalizer slice stays one module, so Verilator compiles it once for all its
+# instances.
+NETLIST_KEEP := omp_lane omp_orth_slice
+netlist_flatten = $(foreach l,$(ASAP7_LIBS),read_liberty -ignore_miss_func $(l);) \
+	read_verilog -lib $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -check -top omp_top; \
+	setattr -mod -unset keep_hierarchy; \
+	setattr -mod -set keep_hierarchy 1 $(NETLIST_KEEP); \
+	flatten; hierarchy -top omp_top; opt_clean -purge; stat; \
+	rename omp_top omp_top_netlist; write_verilog -noattr $(1)
 
 $(NETLIST_DIR)/omp_top_netlist.v: $(NETLIST) | netlist-present
 	@mkdir -p $(NETLIST_DIR)
-	@TMPDIR=/tmp yosys -q -l $(NETLIST_DIR)/flatten.log -p 'read_liberty -ignore_miss_func $(ASAP7_LIBS); \
-	  read_verilog -lib $(MACRO_MODELS); read_verilog $(NETLIST); hierarchy -check -top omp_top; \
-	  setattr -mod -unset keep_hierarchy; setattr -mod -set keep_hierarchy 1 $(NETLIST_KEEP); \
-	  flatten; hierarchy -top omp_top; opt_clean -purge; stat; \
-	  rename omp_top omp_top_netlist; write_verilog -noattr $@' \
+	@TMPDIR=/tmp yosys -q -l $(NETLIST_DIR)/flatten.log -p '$(call netlist_flatten,$@)' \
 	  || { tail -n 20 $(NETLIST_DIR)/flatten.log; exit 1; }
 
 $(NETLIST_TB_BIN): $(NETLIST_DIR)/omp_top_netlist.v dv/netlist/omp_top.sv dv/netlist/omp_netlist_ports.svh \

@@ -19,7 +19,7 @@ SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'worst setup path detail W
 	'hold BC' 'worst hold paths BC' 'reset' 'end'
 GROUP_LINES := 'cells|standard cells' 'cells|standard cell area' 'cells|macros' \
 	'setup|reg2reg' 'setup|in2reg' 'setup|reg2out' 'hold|reg2reg' 'hold|in2reg' 'hold|reg2out'
-BLOCK_SECTIONS := 'block cells' 'block setup WC' 'block hold BC'
+BLOCK_SECTIONS := 'block cells' 'block setup WC' 'block hold BC' 'block worst setup paths WC'
 BLOCK_LINES := 'block cells|standard cells' 'block cells|standard cell area' 'block cells|macros' \
 	'block cells|total area' 'block setup|reg2reg' 'block setup|in2reg' 'block setup|reg2out' \
 	'block hold|reg2reg' 'block hold|in2reg' 'block hold|reg2out'
@@ -121,7 +121,9 @@ define block_run
 	  for c in WC BC; do [ -s $(MODEL_DIR)/$${m}_$$c.lib ] || { echo "no $$c model of $$m"; exit 1; }; done; \
 	done
 	$(call report_run,omp_top,$(SHELL_VARIANT),OPENROAD_EXE=$(STA) OMP_MODEL_DIR=$(MODEL_DIR) \
-	  OMP_MODELS="$(foreach m,$(REPEATED),$(call model_figures,$(m)))",$(BLOCK_SECTIONS),$(BLOCK_LINES))
+	  OMP_MODELS="$(foreach m,$(REPEATED),$(call model_figures,$(m)))" \
+	  OMP_MODEL_REPORTS="$(foreach m,$(REPEATED),$(m) $(WORK)/reports/asap7/$(m)/$(VARIANT)/omp_synth.rpt)", \
+	  $(BLOCK_SECTIONS),$(BLOCK_LINES))
 endef
 
 synth: synth-shell $(addprefix synth-repeated-,$(REPEATED))

@@ -239,6 +239,27 @@ if {[array size model_figures] > 0} {
       }
     }
   }
+
+  # The worst paths of this run, then those inside each repeated module from its own report.
+  emit "== block worst setup paths WC"
+  emit "-- block run"
+  report_checks -path_delay max -scenes WC -format summary -group_path_count 5 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint >> $report
+  foreach {name module_report} $::env(OMP_MODEL_REPORTS) {
+    emit "-- $name own run"
+    set in_section 0
+    set lines 0
+    set source [open $module_report]
+    while {[gets $source line] >= 0 && $lines < 8} {
+      if {[string match "== *" $line]} {
+        set in_section [expr {$line eq "== worst setup paths WC"}]
+      } elseif {$in_section && [string trim $line] ne ""} {
+        emit $line
+        incr lines
+      }
+    }
+    close $source
+  }
 }
 
 emit "== reset"

@@ -28,6 +28,7 @@ rtl/omp_ls_backsub.sv
 rtl/omp_lzc.sv
 rtl/omp_orth.sv
 rtl/omp_orth_lanes.sv
+rtl/omp_orth_slice.sv
 rtl/omp_orth_stop.sv
 rtl/omp_pilot_buf.sv
 rtl/omp_qstore.sv

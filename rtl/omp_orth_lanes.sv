@@ -1,4 +1,4 @@
-// Per-lane residual and working-column register files, lane operands and write-back.
+// Lane slices of the residual and working column with their shared write-back control.
 module omp_orth_lanes
   import omp_pkg::*;
 #(
@@ -48,37 +48,11 @@ module omp_orth_lanes
   localparam int unsigned Folds = (Cfg.m_max + Cfg.lanes - 1) / Cfg.lanes;
   localparam int unsigned ProdStage = LaneMulLatency + 1;  // operand cycle to product
   localparam int unsigned AccStage = LaneAccLatency + 1;  // operand cycle to accumulator
-  localparam int unsigned WideW = AccW + 2;
-  localparam int unsigned RoundShift = 15;
+  localparam int unsigned WideW = OpW + 2;
   localparam int unsigned QW = 16;
 
   typedef logic signed [OpW-1:0] op_t;
   typedef logic signed [WideW-1:0] wide_t;
-
-  // ARITHMETIC
-  function automatic op_t sat_op(wide_t x);
-    if (x > wide_t'((1 << (OpW - 1)) - 1)) begin
-      return op_t'((1 << (OpW - 1)) - 1);
-    end else if (x < -wide_t'(1 << (OpW - 1))) begin
-      return op_t'(-(1 << (OpW - 1)));
-    end
-    return op_t'(x);
-  endfunction
-
-  // sat(x - rhu(p, 15), 18)
-  function automatic op_t sub_round(op_t x, logic signed [AccW-1:0] p);
-    wide_t rounded;
-    rounded = (wide_t'(p) + wide_t'(1 << (RoundShift - 1))) >>> RoundShift;
-    return sat_op(wide_t'(x) - rounded);
-  endfunction
-
-  function automatic cplx_op_t csub_round(cplx_op_t x, logic signed [AccW-1:0] p_re,
-                                          logic signed [AccW-1:0] p_im);
-    cplx_op_t r;
-    r.re = sub_round(x.re, p_re);
-    r.im = sub_round(x.im, p_im);
-    return r;
-  endfunction
 
   // sat(rhu(x, 2), 16), sign-extended to the operand width
   function automatic op_t rb_round(op_t x);
@@ -95,38 +69,6 @@ module omp_orth_lanes
     r.re = rb_round(x.re);
     r.im = rb_round(x.im);
     return r;
-  endfunction
-
-  function automatic cplx_op_t ext16(cplx16_t x);
-    cplx_op_t r;
-    r.re = op_t'(x.re);
-    r.im = op_t'(x.im);
-    return r;
-  endfunction
-
-  // Left shifts never overflow because renormalization keeps the energy below 2^34.
-  function automatic op_t renorm_one(op_t x, logic signed [KShiftW-1:0] k);
-    wide_t wide;
-    int    right;
-    if (k >= 0) begin
-      return op_t'(wide_t'(x) <<< k);
-    end
-    right = -int'(k);
-    wide  = (wide_t'(x) + (wide_t'(1) <<< (right - 1))) >>> right;
-    return sat_op(wide);
-  endfunction
-
-  // sat(rhu(p, t), 16)
-  function automatic logic signed [QW-1:0] scale_one(logic signed [ProdW-1:0] p,
-                                                     logic [ShiftW-1:0] t);
-    wide_t wide;
-    wide = (wide_t'(p) + (wide_t'(1) <<< (t - 1'b1))) >>> t;
-    if (wide > wide_t'((1 << (QW - 1)) - 1)) begin
-      return QW'((1 << (QW - 1)) - 1);
-    end else if (wide < -wide_t'(1 << (QW - 1))) begin
-      return QW'(-(1 << (QW - 1)));
-    end
-    return QW'(wide);
   endfunction
 
   // WRITE-BACK PIPELINE
@@ -158,97 +100,45 @@ module omp_orth_lanes
   logic unused_acc_col;
   assign unused_acc_col = ^acc_wb.col;
 
-  // LANE WRITE-BACK VALUES
-  // One subtractor per lane and source; the fold only steers which register takes the result.
-  cplx_op_t [Lanes-1:0] rm_axpy;
-  cplx_op_t [Lanes-1:0] xi_mul;
-  cplx_op_t [Lanes-1:0] xi_acc;
-  cplx_op_t [Folds-1:0][Lanes-1:0] rm_q;
-  cplx_op_t [Folds-1:0][Lanes-1:0] rm_d;
-  cplx_op_t [Folds-1:0][Lanes-1:0] xi_q;
-  cplx_op_t [Folds-1:0][Lanes-1:0] xi_d;
+  // RENORMALIZATION SWEEP
+  // Fold 0 is shifted in the cycle renorm_i is asserted and fold f f cycles later, the order and
+  // rate at which a search reads the residual. The next job's pilot load ends the sweep early.
+  logic             renorm_busy_q;
+  logic [FoldW-1:0] renorm_fold_q;
+  logic             renorm;
+  logic [FoldW-1:0] renorm_fold;
 
-  // LANE VIEWS
-  // Every fold select below picks from one lane's own registers. Indexed fold first, the
-  // select would copy a whole row of the register file for each lane, which took
-  // synthesis several gigabytes at 128 lanes.
-  cplx_op_t [Lanes-1:0][Folds-1:0] rm_q_lane;
-  cplx_op_t [Lanes-1:0][Folds-1:0] rm_d_lane;
-  cplx_op_t [Lanes-1:0][Folds-1:0] xi_q_lane;
-  cplx_op_t [Lanes-1:0][Folds-1:0] xi_d_lane;
+  assign renorm      = renorm_i || renorm_busy_q;
+  assign renorm_fold = renorm_i ? '0 : renorm_fold_q;
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_view
-    for (genvar f = 0; f < Folds; f++) begin : g_fold
-      assign rm_q_lane[l][f] = rm_q[f][l];
-      assign rm_d_lane[l][f] = rm_d[f][l];
-      assign xi_q_lane[l][f] = xi_q[f][l];
-      assign xi_d_lane[l][f] = xi_d[f][l];
-    end
-  end
-
-  for (genvar l = 0; l < Lanes; l++) begin : g_wb
-    assign rm_axpy[l] = csub_round(
-        rm_q_lane[l][prod_wb.fold], AccW'(prod_i[l].re), AccW'(prod_i[l].im)
-    );
-    assign xi_mul[l] = csub_round(
-        xi_q_lane[l][prod_wb.fold], AccW'(prod_i[l].re), AccW'(prod_i[l].im)
-    );
-    assign xi_acc[l] = csub_round(xi_q_lane[l][acc_wb.fold], acc_i[l].re, acc_i[l].im);
-  end
-
-  // RESIDUAL AND WORKING COLUMN
-  for (genvar f = 0; f < Folds; f++) begin : g_fold
-    for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      localparam int unsigned Row = f * Lanes + l;
-      localparam int unsigned PilotRow = Row / PilotsPerRow;
-      localparam int unsigned PilotWord = Row % PilotsPerRow;
-
-      logic pilot_hit;
-
-      assign pilot_hit = pilot_valid_i && 32'(pilot_row_i) == PilotRow;
-
-      always_comb begin
-        if (pilot_hit) begin
-          rm_d[f][l] = (32'(m_i) > Row) ? ext16(pilot_data_i[PilotWord]) : '0;
-        end else if (pilot_valid_i && pilot_first_i) begin
-          rm_d[f][l] = '0;
-        end else if (prod_wb.wb == OrthWbRmMul && 32'(prod_wb.fold) == f) begin
-          rm_d[f][l] = rm_axpy[l];
-        end else if (renorm_i) begin
-          rm_d[f][l].re = renorm_one(rm_q[f][l].re, k_i);
-          rm_d[f][l].im = renorm_one(rm_q[f][l].im, k_i);
-        end else begin
-          rm_d[f][l] = rm_q[f][l];
-        end
-      end
-
-      always_comb begin
-        if (wb_i == OrthWbXiCol && 32'(fold_i) == f) begin
-          xi_d[f][l].re = op_t'(dict_data_i[l].re) <<< 1;
-          xi_d[f][l].im = op_t'(dict_data_i[l].im) <<< 1;
-        end else if (prod_wb.wb == OrthWbXiMul && 32'(prod_wb.fold) == f) begin
-          xi_d[f][l] = xi_mul[l];
-        end else if (acc_wb.wb == OrthWbXiAcc && 32'(acc_wb.fold) == f) begin
-          xi_d[f][l] = xi_acc[l];
-        end else begin
-          xi_d[f][l] = xi_q[f][l];
-        end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      renorm_busy_q <= 1'b0;
+      renorm_fold_q <= '0;
+    end else if (pilot_valid_i && pilot_first_i) begin
+      renorm_busy_q <= 1'b0;
+      renorm_fold_q <= '0;
+    end else if (renorm_i) begin
+      renorm_busy_q <= Folds > 1;
+      renorm_fold_q <= FoldW'(1);
+    end else if (renorm_busy_q) begin
+      renorm_fold_q <= renorm_fold_q + 1'b1;
+      if (32'(renorm_fold_q) == Folds - 1) begin
+        renorm_busy_q <= 1'b0;
       end
     end
-  end
-
-  // The register files hold data only; every reader is steered by the sequencer.
-  always_ff @(posedge clk_i) begin
-    rm_q <= rm_d;
-    xi_q <= xi_d;
   end
 
   // BROADCAST ROW
-  cplx_op_t row_q;
+  logic     [FoldW-1:0] row_fold;
+  cplx_op_t [Lanes-1:0] row_lane;
+  cplx_op_t             row_q;
+
+  assign row_fold = FoldW'(row_i >> LaneW);
 
   always_ff @(posedge clk_i) begin
     if (row_sel_i) begin
-      row_q <= crb(rm_q[row_i>>LaneW][row_i[LaneW-1:0]]);
+      row_q <= crb(row_lane[row_i[LaneW-1:0]]);
     end
   end
 
@@ -265,50 +155,54 @@ module omp_orth_lanes
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (prod_wb.wb == OrthWbScale) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        q_wr_data_o[l].re <= scale_one(prod_i[l].re, scale_shift_i);
-        q_wr_data_o[l].im <= scale_one(prod_i[l].im, scale_shift_i);
-      end
-    end
-  end
-
-  // OPERANDS
-  cplx_op_t [Lanes-1:0] a_d;
-  cplx_op_t [Lanes-1:0] b_d;
-
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      unique case (a_sel_i)
-        OrthADict: a_d[l] = ext16(dict_data_i[l]);
-        OrthAQ:    a_d[l] = ext16(q_data_i[l]);
-        OrthAQNew: a_d[l] = ext16(q_wr_data_o[l]);
-        OrthARm:   a_d[l] = rm_d_lane[l][fold_i];
-        OrthAXi:   a_d[l] = xi_d_lane[l][fold_i];
-        default:   a_d[l] = '0;
-      endcase
-
-      unique case (b_sel_i)
-        OrthBRbRow:  b_d[l] = row_q;
-        OrthBRbFold: b_d[l] = crb(rm_q_lane[l][fold_i]);
-        OrthBRm:     b_d[l] = rm_d_lane[l][fold_i];
-        OrthBXi:     b_d[l] = xi_d_lane[l][fold_i];
-        OrthBCoef:   b_d[l] = coef_i;
-        OrthBC2:     b_d[l] = c2_i;
-        OrthBScale:  b_d[l] = '{re: scale_i, im: '0};
-        default:     b_d[l] = '0;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lane_a_o <= a_d;
-    lane_b_o <= b_d;
+  // SLICES
+  // A fold starts on a pilot row boundary, so a lane always takes the same word of a pilot row.
+  for (genvar l = 0; l < Lanes; l++) begin : g_slice
+    omp_orth_slice #(
+        .Cfg(Cfg)
+    ) u_slice (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .lane_i       (LaneW'(l)),
+        .row_fold_i   (row_fold),
+        .row_o        (row_lane[l]),
+        .row_data_i   (row_q),
+        .a_sel_i      (a_sel_i),
+        .b_sel_i      (b_sel_i),
+        .fold_i       (fold_i),
+        .wb_i         (wb_i),
+        .prod_wb_i    (prod_wb.wb),
+        .prod_fold_i  (prod_wb.fold),
+        .acc_wb_i     (acc_wb.wb),
+        .acc_fold_i   (acc_wb.fold),
+        .dict_data_i  (dict_data_i[l]),
+        .q_data_i     (q_data_i[l]),
+        .pilot_valid_i(pilot_valid_i),
+        .pilot_row_i  (pilot_row_i),
+        .pilot_first_i(pilot_first_i),
+        .pilot_data_i (pilot_data_i[l%PilotsPerRow]),
+        .m_i          (m_i),
+        .coef_i       (coef_i),
+        .c2_i         (c2_i),
+        .scale_i      (scale_i),
+        .scale_shift_i(scale_shift_i),
+        .prod_i       (prod_i[l]),
+        .acc_i        (acc_i[l]),
+        .renorm_i     (renorm),
+        .renorm_fold_i(renorm_fold),
+        .k_i          (k_i),
+        .lane_a_o     (lane_a_o[l]),
+        .lane_b_o     (lane_b_o[l]),
+        .q_wr_data_o  (q_wr_data_o[l])
+    );
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  if (Lanes % PilotsPerRow != 0) begin : g_lanes_check
+    $error("lane count must be a multiple of the pilot row");
+  end
+
   a_one_residual_writer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {pilot_valid_i, prod_wb.wb == OrthWbRmMul, renorm_i}
@@ -320,6 +214,27 @@ module omp_orth_lanes
       {wb_i == OrthWbXiCol, prod_wb.wb == OrthWbXiMul, acc_wb.wb == OrthWbXiAcc}
   ))
   else $error("two writers of the working column in one cycle");
+
+  a_renorm_after_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) renorm_i |-> !renorm_busy_q)
+  else $error("renormalization restarted during a sweep");
+
+  // A fold at or past the sweep's fold still holds the residual before this renormalization.
+  a_row_renormalized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_sel_i && renorm |-> row_fold < renorm_fold)
+  else $error("broadcast row read from a fold not yet renormalized");
+
+  a_operand_renormalized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      renorm |-> (b_sel_i != OrthBRbFold || fold_i < renorm_fold) &&
+      (!(a_sel_i == OrthARm || b_sel_i == OrthBRm) || fold_i <= renorm_fold))
+  else $error("residual operand read from a fold not yet renormalized");
+
+  a_write_back_renormalized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      renorm && prod_wb.wb == OrthWbRmMul |-> prod_wb.fold < renorm_fold)
+  else $error("residual write-back on a fold not yet renormalized");
 
   a_fold_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

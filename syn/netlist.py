@@ -20,8 +20,12 @@ def parameter_block(names):
 
 
 def cfg_value(block):
-    match = re.search(r"\.Cfg\(([^()]*)\)", block)
-    return match.group(1).strip() if match else None
+    # Yosys writes a constant in hex or binary depending on its options, so compare numbers.
+    match = re.search(r"\.Cfg\(\s*(\d+)'s?([bhd])([0-9a-fA-F_]+)\s*\)", block)
+    if not match:
+        return None
+    width, base, digits = match.groups()
+    return int(width), int(digits.replace("_", ""), {"b": 2, "h": 16, "d": 10}[base])
 
 
 def build_cfg(rtl, build):
@@ -76,7 +80,8 @@ def strip(args):
         if value is not None:
             with_value[module] += 1
         if value is not None and value != expected:
-            problems.append(f"an instance of {module} takes Cfg {value}, not the build's {expected}")
+            problems.append(f"an instance of {module} takes Cfg {value[1]:#x}, "
+                            f"not the build's {expected[1]:#x}")
     missing = []
     for module in args.modules:
         count = len(re.findall(r"^\s*" + module + r"\s+(?:#\(|\\\S+\s|[A-Za-z_][\w$]*\s*\()",
@@ -97,7 +102,7 @@ def strip(args):
 
     # OpenSTA's Verilog reader refuses parameters on a black box instance.
     path.write_text(parameter_block(args.modules).sub(r"\1 ", text))
-    checked.write_text(f"build {args.build}, Cfg {expected}\n")
+    checked.write_text(f"build {args.build}, Cfg {expected[1]:#x}\n")
 
 
 def link(args):

@@ -42,7 +42,7 @@ if {[info exists ::env(OMP_WRITE_MODEL)]} {
 }
 
 set report $::env(REPORTS_DIR)/omp_synth.rpt
-set path_count [expr {[info exists ::env(OMP_PATHS)] ? $::env(OMP_PATHS) : 30}]
+set path_count [expr {[info exists ::env(OMP_PATHS)] ? $::env(OMP_PATHS) : 10}]
 
 proc emit {text} {
   upvar #0 report report
@@ -119,18 +119,30 @@ set groups [list \
   reg2out $reg_clock_pins [all_outputs] \
   in2out $inputs [all_outputs]]
 
+# Each group is a path group of its own, so one search serves every report below. Filtered
+# with -from and -to instead, a report of 32 slice models and 2,365 cells took OpenSTA over
+# ten minutes.
+set group_names {}
+foreach {name from to} $groups {
+  if {[llength $from] > 0 && [llength $to] > 0} {
+    group_path -name $name -from $from -to $to
+    lappend group_names $name
+  }
+}
+
 # Worst slack of a group and its count of failing endpoints, or nothing without a path.
-proc group_slack {delay scene from to} {
-  if {[llength $from] == 0 || [llength $to] == 0} {
+proc group_slack {delay scene name} {
+  upvar #0 group_names group_names
+  if {[lsearch -exact $group_names $name] < 0} {
     return {}
   }
-  set ends [find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to \
+  set ends [find_timing_paths -path_delay $delay -scenes $scene -path_group $name \
     -group_path_count 1 -endpoint_path_count 1]
   if {[llength $ends] == 0} {
     return {}
   }
   set worst [get_property [lindex $ends 0] slack]
-  set failing [find_timing_paths -path_delay $delay -scenes $scene -from $from -to $to \
+  set failing [find_timing_paths -path_delay $delay -scenes $scene -path_group $name \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max -0.001]
   return [list $worst [llength $failing]]
 }
@@ -147,8 +159,17 @@ array set group_result {}
 proc emit_groups {delay scene} {
   upvar #0 groups groups group_result group_result
   foreach {name from to} $groups {
-    set group_result($delay,$name) [group_slack $delay $scene $from $to]
+    set group_result($delay,$name) [group_slack $delay $scene $name]
     emit "$name: [slack_text $group_result($delay,$name)]"
+  }
+}
+
+proc emit_paths {delay scene count} {
+  upvar #0 group_names group_names report report
+  foreach name $group_names {
+    emit "-- $name"
+    report_checks -path_delay $delay -scenes $scene -path_group $name -format summary \
+      -group_path_count $count -endpoint_path_count 1 -unique_paths_to_endpoint >> $report
   }
 }
 
@@ -158,19 +179,10 @@ emit_groups max WC
 emit [format "total negative slack: %.1f ps" [sta::total_negative_slack -max -scene WC]]
 
 emit "== worst setup paths WC"
-report_checks -path_delay max -scenes WC -format summary -group_path_count $path_count \
-  -endpoint_path_count 1 -unique_paths_to_endpoint >> $report
-
-foreach {name from to} $groups {
-  if {[llength $from] > 0 && [llength $to] > 0} {
-    emit "-- $name"
-    report_checks -path_delay max -scenes WC -from $from -to $to -format summary \
-      -group_path_count 5 -endpoint_path_count 1 -unique_paths_to_endpoint >> $report
-  }
-}
+emit_paths max WC $path_count
 
 emit "== worst setup path detail WC"
-report_checks -path_delay max -scenes WC -format full -group_path_count 3 -digits 1 >> $report
+report_checks -path_delay max -scenes WC -format full -group_path_count 2 -digits 1 >> $report
 
 # HOLD AT THE FAST CORNER
 # Clocks are ideal before clock tree synthesis, so this is an early look only.
@@ -178,8 +190,7 @@ emit "== hold BC"
 emit_groups min BC
 
 emit "== worst hold paths BC"
-report_checks -path_delay min -scenes BC -format summary -group_path_count 10 \
-  -endpoint_path_count 1 >> $report
+emit_paths min BC 5
 
 # WHOLE BLOCK
 # The block holds the shell's own cells and every instance of each repeated module, taken
@@ -242,18 +253,20 @@ if {[array size model_figures] > 0} {
 
   # The worst paths of this run, then those inside each repeated module from its own report.
   emit "== block worst setup paths WC"
-  emit "-- block run"
-  report_checks -path_delay max -scenes WC -format summary -group_path_count 5 \
-    -endpoint_path_count 1 -unique_paths_to_endpoint >> $report
+  emit_paths max WC 3
   foreach {name module_report} $::env(OMP_MODEL_REPORTS) {
-    emit "-- $name own run"
-    set in_section 0
+    emit "-- $name own run, reg2reg"
+    set section ""
+    set group ""
     set lines 0
     set source [open $module_report]
-    while {[gets $source line] >= 0 && $lines < 8} {
+    while {[gets $source line] >= 0 && $lines < 7} {
       if {[string match "== *" $line]} {
-        set in_section [expr {$line eq "== worst setup paths WC"}]
-      } elseif {$in_section && [string trim $line] ne ""} {
+        set section $line
+      } elseif {[string match "-- *" $line]} {
+        set group $line
+      } elseif {$section eq "== worst setup paths WC" && $group eq "-- reg2reg"
+                && [string trim $line] ne ""} {
         emit $line
         incr lines
       }

@@ -134,3 +134,42 @@ row   failing case                                    severity  fix             
       written into the working column, the residual                                                         showed it
       or the Q store.
 ====  ==============================================  ========  ==========================================  ==========================================
+
+Review of the orthogonalizer slices
+-----------------------------------
+
+The residual and working column moved into one slice per lane, and the
+residual is now renormalized one fold a cycle. These cases were worked
+through before the change.
+
+====  ==============================================  ========  ==========================================  ==========================================
+row   failing case                                    severity  fix                                         covering test or run
+====  ==============================================  ========  ==========================================  ==========================================
+1     A broadcast row read or an ``OrthBRbFold``      serious   The sweep shifts fold 0 in the cycle in     ``smoke`` and ``random`` on all six
+      operand takes a fold that the renormalization,            which the whole residual was shifted        builds, ``cycle_target`` (11,445 cycles a
+      now one fold a cycle, has not reached yet, and            before, and the other folds in the order    job, as before). A copy with the sweep
+      the search correlates with an unshifted                   and at the rate the search reads them, so   started one cycle late fails ``smoke`` on
+      residual.                                                 the sequencer needs no added cycles.        build 1.
+                                                                ``a_row_renormalized`` and
+                                                                ``a_operand_renormalized`` check every
+                                                                read.
+2     A residual write-back (``OrthWbRmMul``) lands   minor     None needed. The next write-back comes in   ``random`` on all six builds, ``support``,
+      on a fold not yet renormalized and is shifted             the update program, after the search and    ``tied_atoms``
+      afterwards.                                               the MGS of the next atom.
+                                                                ``a_write_back_renormalized`` checks it.
+3     The next job's pilot load meets a sweep, and    serious   None needed. The verdict, the finish and    ``smoke`` and ``random`` on all six
+      the new pilots are shifted.                               the next job's pilot reads take longer      builds, ``capacity``
+                                                                than the longest sweep (eight cycles).
+                                                                ``a_pilot_after_sweep`` checks it.
+4     A kill or abort lands in the middle of a        minor     The sweep runs to its end. It shifts only   ``abort_sweep``, ``abort_running``
+      sweep.                                                    the aborted job's residual, and the drain
+                                                                after a kill outlasts it.
+5     M is smaller than one fold, and the sweep       minor     The sweep covers every fold of the build.   ``shapes`` (M of 1, 7 and LANES - 1)
+      walks folds the job never uses.                           The pilot load clears the folds past M,
+                                                                and a shifted zero stays zero.
+6     A build has one fold (build 5, M_MAX 64 at 128  minor     With one fold the sweep is the single       ``smoke`` and ``random`` on builds 5 and
+      lanes) or eight (build 1, 32 lanes).                      cycle of ``renorm`` and its busy flag       1, ``capacity`` and ``fuzz-seed4`` on
+                                                                never sets. With eight the sweep lasts      build 1
+                                                                eight cycles and stays ahead of the search
+                                                                as in row 1.
+====  ==============================================  ========  ==========================================  ==========================================

@@ -250,6 +250,91 @@ After the last full group of a search three slots stay empty ahead of its
 SQUARE, and the packed group, if any, starts after it. The single squarer
 at the adder tree output still serves DOT_SEARCH.
 
+Orthogonalizer lanes
+--------------------
+
+The residual rm and the working column xi are held in flops, one
+``omp_orth_slice`` per lane. A slice holds its lane's FOLDS =
+ceil(M_MAX / LANES) entries of each, so lane l, fold f holds row
+f * LANES + l. The slice also holds the subtract-round write-back of the
+lane product or accumulator, the pilot load, the dictionary column load,
+the lane's scaled Q word and the lane's A and B operand selects. Its only
+parameter is ``Cfg``, which is the same for every instance, so the slice
+is synthesized once and every lane links the same netlist. The lane index
+comes in on ``lane_i``, and the lane takes word l mod 4 of each pilot row,
+because every fold starts on a pilot row boundary.
+
+``omp_orth_lanes`` keeps what all lanes share:
+
+=======================  ===================================================
+part                     contents
+=======================  ===================================================
+write-back pipeline      kind, fold and column of a write-back, delayed to
+                         the lane product (``prod_wb``) and accumulator
+                         (``acc_wb``)
+renormalization sweep    busy flag and fold counter
+broadcast row            lane select of the slices' row outputs, rounding
+                         to rb and the row register
+Q write control          ``q_wr``, column and fold of the scaled Q column
+=======================  ===================================================
+
+Each slice has one subtractor per write-back source and one shifter pair,
+and the write-back fold only steers which entry takes the result. The
+coefficients and the scale stay in ``omp_orth``.
+
+Renormalization
+~~~~~~~~~~~~~~~
+
+``omp_orth_stop`` asserts ``renorm`` for one cycle after every energy, with
+the shift k. The slices shift one fold a cycle through their own shifter
+pair. Fold f is shifted in cycle t + f, where t is the cycle of ``renorm``,
+so fold 0 is shifted in the cycle in which the whole residual was shifted
+before the slices existed. The sweep covers all FOLDS of the build (one on
+build 5, two on the default build and eight on build 1), whatever the
+job's M. Folds past the job's M hold zero after the pilot load, and a
+shifted zero stays zero.
+
+The search reads the residual in fold order, at most one fold a cycle,
+and its first read comes after cycle t. A row read or an ``OrthBRbFold``
+operand therefore finds its fold already shifted, and the sequencer keeps
+its timing. The next residual write-back comes in the update program, long
+after the sweep has ended. These assertions in ``omp_orth_lanes`` check
+every read and write during a sweep:
+
+===============================  =============================================
+assertion                        fails when
+===============================  =============================================
+``a_row_renormalized``           a broadcast row read takes a fold at or past
+                                 the one being shifted
+``a_operand_renormalized``       an ``OrthBRbFold`` operand reads a fold at or
+                                 past the one being shifted, or an
+                                 ``OrthARm`` or ``OrthBRm`` operand reads a
+                                 fold past it
+``a_write_back_renormalized``    an ``OrthWbRmMul`` write-back lands on a fold
+                                 at or past the one being shifted
+``a_renorm_after_sweep``         ``renorm`` comes while a sweep still runs
+``a_pilot_after_sweep``          a pilot write comes while a sweep still runs
+===============================  =============================================
+
+The ``OrthARm`` and ``OrthBRm`` operands take the slice's next-state value,
+so they may read the fold being shifted in that cycle.
+
+A sweep never meets the next job's pilot load. After a job's last energy
+come its verdict, its finish and the next job's pilot reads through the
+slot pipe, which together take longer than the eight cycles of the longest
+sweep. A kill leaves a sweep running, since it shifts only the aborted
+job's residual, which nothing reads again, and the drain after a kill is
+longer still.
+
+Broadcast row
+~~~~~~~~~~~~~
+
+The broadcast row is selected in two levels. Each slice drives the entry
+of the row's fold on ``row_o``, and ``omp_orth_lanes`` selects the lane
+(LANES:1, 36 bits), rounds it to rb and registers it, two cycles ahead of
+the op as before. The select is not pipelined further. Its timing at
+the full block is known only from the block's own synthesis.
+
 LS unit operations
 ------------------
 

@@ -101,8 +101,9 @@ module omp_orth_lanes
   assign unused_acc_col = ^acc_wb.col;
 
   // RENORMALIZATION SWEEP
-  // Fold 0 is shifted in the cycle renorm_i is asserted and fold f f cycles later, the order and
-  // rate at which a search reads the residual. The next job's pilot load ends the sweep early.
+  // Fold 0 is shifted in the cycle of renorm_i and each later fold one cycle after the one before,
+  // the order and rate at which a search reads them. The first search row may read fold 0 in the
+  // next cycle, so the sweep must not start any later.
   logic             renorm_busy_q;
   logic [FoldW-1:0] renorm_fold_q;
   logic             renorm;
@@ -113,9 +114,6 @@ module omp_orth_lanes
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      renorm_busy_q <= 1'b0;
-      renorm_fold_q <= '0;
-    end else if (pilot_valid_i && pilot_first_i) begin
       renorm_busy_q <= 1'b0;
       renorm_fold_q <= '0;
     end else if (renorm_i) begin
@@ -214,6 +212,10 @@ module omp_orth_lanes
       {wb_i == OrthWbXiCol, prod_wb.wb == OrthWbXiMul, acc_wb.wb == OrthWbXiAcc}
   ))
   else $error("two writers of the working column in one cycle");
+
+  a_pilot_after_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pilot_valid_i |-> !renorm_busy_q)
+  else $error("pilot load during a renormalization sweep");
 
   a_renorm_after_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) renorm_i |-> !renorm_busy_q)

@@ -263,7 +263,7 @@ module omp_seq_fsm
       SeqE0: begin
         cnt_a_d = cnt_a_q + 1'b1;
         if (FoldW'(cnt_a_q) == fold_last_q) begin
-          // the first search row needs the renormalized residual, ten cycles after this DOT
+          // the first search row needs renormalized fold 0, ten cycles after this DOT
           state_d        = SeqSearch;
           wait_d         = time_t'(9);
           cnt_a_d        = '0;

@@ -126,7 +126,9 @@ define block_run
 	  $(BLOCK_SECTIONS),$(BLOCK_LINES))
 endef
 
-synth: synth-shell $(addprefix synth-repeated-,$(REPEATED))
+# Without -j the small repeated modules run first, so a fault in them shows before the shell's
+# long run.
+synth: $(addprefix synth-repeated-,$(REPEATED)) synth-shell
 	$(block_run)
 
 # The block run alone, on the shell, reports and models that the runs above left.
@@ -145,7 +147,7 @@ define link_run
 	  --out $(LINKED) --modules $(REPEATED)
 endef
 
-synth-linked: synth-shell $(addprefix synth-repeated-,$(REPEATED))
+synth-linked: $(addprefix synth-repeated-,$(REPEATED)) synth-shell
 	$(link_run)
 
 link:

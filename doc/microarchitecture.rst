@@ -164,6 +164,13 @@ one already rejected. The orthogonalizer keeps the energy of the last
 atom kept, and that energy never rises within a job. Both rules are
 checked by assertions.
 
+The computed energy itself can rise. When the residual is nearly
+orthogonal to every atom, the projection removes less than the rounding
+of the residual update adds, and the verdict drops the atom with stop
+reason STALLED. ``corner_stops`` reaches this with pilots orthogonal to
+both columns of a 16 x 2 dictionary, which raise the energy in about one
+job of four.
+
 Dictionary reads
 ----------------
 
@@ -377,7 +384,13 @@ completer    ``omp_completer``           k-induction  entries in CQ_TAIL order w
                                          (unbounded)  taken job's tag, ring index, phase and
                                                       next sequence number, one entry per
                                                       job, result writes of support + 1
-                                                      beats before the entry, and progress
+                                                      beats before the entry, no wait on a
+                                                      write request or the entry's beat,
+                                                      and progress
+dma_wr       ``omp_dma_wr`` with         k-induction  the write client's contract: a request
+             ``omp_dma_split``           (unbounded)  is taken whenever the previous one is
+                                                      done, its first beat in the next
+                                                      cycle, and its done after its last beat
 ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order
              ``omp_job_fetch`` and                    with their own tags, the job at
              ``omp_job_handoff``                      CQ_TAIL is always held somewhere and
@@ -392,8 +405,9 @@ The SECDED harness has no state, so one step covers every input.
 The rules that can be stated inside a module also run in simulation as
 assertions at the end of that module: ``a_done_after_pilots_freed`` and
 ``a_job_held_once`` (``omp_ring_fetch``), ``a_tail_job_held``
-(``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``
-and ``a_take_starts_write`` (``omp_completer``), ``a_write_slot_free``
+(``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``,
+``a_take_starts_write``, ``a_request_taken`` and ``a_entry_beat_taken``
+(``omp_completer``), ``a_write_slot_free``
 (``omp_dict_loader``), ``a_reads_limit``, ``a_load_reads_limit``,
 ``a_job_read_finds_slot`` and ``a_beat_in_request`` (``omp_dma_rd``), and
 ``a_flags_exclusive`` and ``a_corrected_one_bit`` (``omp_secded_dec``).
@@ -402,8 +416,13 @@ beats per ID, are checked in simulation by the testbench scoreboard.
 
 The completer harness offers the job at CQ_TAIL from the retire table or
 as a done record, never both, and answers writes with free ready and done
-timing. A result write must carry exactly support + 1 beats with ``last``
-on the final one, and an entry write one beat. For progress, a job ready
+timing within the write side's contract, which the ``dma_wr`` proof
+establishes. A result write must carry exactly support + 1 beats with
+``last`` on the final one, and an entry write one beat. Because the write
+side is idle whenever the completer takes a job or its result write is
+done, the result request, the entry request and the entry's beat are
+taken in the cycle they are offered. The harness proves this, so the
+completer has no wait in those three states. For progress, a job ready
 at the tail is taken in the cycle the completer is idle, its first write
 request follows in the next cycle, and CQ_TAIL moves in the cycle of the
 entry write's done. The entry write request of a killed or failed job
@@ -411,6 +430,19 @@ thus follows one cycle after the job is taken, and the rest is the
 response time of the write itself.
 The proof closes by k-induction at depth 12 with invariants that tie the
 harness to the completer's state and its beat FIFO.
+
+The write-side harness gives ``omp_dma_wr`` a client that holds a
+request until it is taken and then sends exactly its beats with ``last``
+on the final one, and an AXI subordinate with free AW, W and B timing
+whose B comes only after the last W beat of its burst. Requests start on
+any 16-byte address and are at most 8 beats long, so a request that
+crosses a 4 KiB page is split in two. The invariants count the beats not
+yet on W (in the skid buffer or still with the client) against the beats
+of the bursts not yet sent, and the proof closes by induction at depth 2.
+With requests of up to 33 beats, the longest result write of the
+default build, the induction had not finished after six minutes, so
+requests of more than 8 beats and the 64-beat burst split rest on the
+assertions ``a_request_taken`` and ``a_entry_beat_taken`` in simulation.
 
 The ring-fetch harness models the DMA clients (four descriptor beats, then
 the done), a sequencer that accepts at most two jobs, gives each done in

@@ -293,8 +293,10 @@ module omp_completer
             wr_req_q.beats <= BeatCountW'(rec_i.support) + BeatCountW'(1);
           end
         end
-        CompResultReq:
-        if (wr_req_ready_i) begin
+        // The write side is idle whenever a job is taken, and again once the result write
+        // is done, so it takes the result and entry requests and the entry's one beat at
+        // once.
+        CompResultReq: begin
           wr_req_valid_q <= 1'b0;
           state_q        <= CompResultData;
         end
@@ -309,12 +311,11 @@ module omp_completer
           wr_req_q.addr  <= entry_addr;
           wr_req_q.beats <= BeatCountW'(1);
         end
-        CompEntryReq:
-        if (wr_req_ready_i) begin
+        CompEntryReq: begin
           wr_req_valid_q <= 1'b0;
           state_q        <= CompEntryData;
         end
-        CompEntryData: if (wr_data_ready_i) state_q <= CompEntryWait;
+        CompEntryData: state_q <= CompEntryWait;
         CompEntryWait:
         if (wr_done_valid_i) begin
           state_q    <= CompIdle;
@@ -437,6 +438,14 @@ module omp_completer
   // a job taken at the tail has its first write request out in the next cycle
   a_take_starts_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_dead || take_rec |=> wr_req_valid_o);
+
+  a_request_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == CompResultReq) || (state_q == CompEntryReq) |-> wr_req_ready_i);
+
+  a_entry_beat_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == CompEntryData) |-> wr_data_ready_i);
 
   a_sequence_follows_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (sequence_q != $past(

@@ -25,9 +25,11 @@ module omp_completer_formal
   // RESET
   logic rst_ni;
   logic past_valid_q = 1'b0;
+  logic run_q = 1'b0;  // the first cycle out of reset is over
 
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
+    run_q        <= past_valid_q;
   end
 
   assign rst_ni = past_valid_q;
@@ -107,6 +109,26 @@ module omp_completer_formal
   logic [7:0] beats_q;  // data beats still owed
 
   assign wr_done_valid = wr_busy_q && wr_sent_q && wr_done_valid_i;
+
+  // The write side's own proof (dma_wr.sby) gives the rest of its contract: out of reset a
+  // request is taken whenever the one before it has had its done, and the first beat of a
+  // request is taken in the cycle after the request.
+  logic req_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_taken_q <= 1'b0;
+    end else begin
+      req_taken_q <= wr_req_valid && wr_req_ready_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!run_q || wr_busy_q || wr_req_ready_i);
+      assume (!req_taken_q || wr_data_ready_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,6 +251,13 @@ module omp_completer_formal
       assert (held_q || !rec_valid_i || rec_pop || dead_valid_i
           || (rec_i.killed && kill_valid_i));
       assert (!taken_q || wr_req_valid);
+
+      // NO WAIT
+      // Both write requests and the completion entry's beat are taken in the cycle they are
+      // offered.
+      assert (u_completer.state_q != 3'd1 || wr_req_ready_i);
+      assert (u_completer.state_q != 3'd4 || wr_req_ready_i);
+      assert (u_completer.state_q != 3'd5 || wr_data_ready_i);
     end
   end
 

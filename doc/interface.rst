@@ -581,6 +581,9 @@ Counters
 - CNT_JOBS counts completions, including those whose entry write failed,
   and CNT_JOB_ERRORS those of them with a status other than OK.
 - CNT_AXI_ERRORS counts errored transfers of every kind, jobs' and loads'.
+  A load whose reads fail counts here also when it is aborted before or
+  after the error arrives. Such a load ends ABORTED and logs only its
+  LOAD_ABORT entry.
 - CNT_WATCHDOG, CNT_ABORTS and CNT_ABORTS_IGNORED count expiries and
   ABORT writes as stated under `Watchdog and abort`_.
 - CNT_PIVOT_REJECTS adds each job's rejections when the job leaves the

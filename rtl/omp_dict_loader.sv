@@ -17,6 +17,7 @@ module omp_dict_loader
     input  omp_load_desc_t                      desc_i,
     output omp_load_status_e                    status_o,
     output logic                                done_o,
+    output logic                                read_error_o,   // the load's reads failed
     output omp_slot_info_t   [1:0]              slot_info_o,
     output logic             [1:0][SlotAddrW:0] slot_extent_o,  // loaded words per bank
     input  logic             [1:0]              slot_in_use_i,
@@ -376,9 +377,12 @@ module omp_dict_loader
   logic             data_end;
   logic             drain_end;
   logic             done_error;
+  logic             read_fault;
   omp_load_status_e final_status;
 
   assign done_error = dma_done_valid_i && dma_done_resp_i != RespOkay;
+  assign read_fault = receiving && !data_end
+      && (done_error || (dma_done_valid_i && recv_left_q != '0));
   assign data_end = state_q == LdData && done_seen_q && recv_left_q == '0
       && window_count_q == '0 && !assembly_full_q && !column_valid_q;
   assign drain_end = state_q == LdDrain && done_seen_q && !dma_req_valid_o && !column_issued_q
@@ -436,12 +440,17 @@ module omp_dict_loader
         if (abort_i) begin
           aborting_q <= 1'b1;
           state_q    <= LdDrain;
-        end else if (done_error || (dma_done_valid_i && recv_left_q != '0)) begin
-          read_error_q <= 1'b1;
-          state_q      <= LdDrain;
+        end else if (read_fault) begin
+          state_q <= LdDrain;
         end
       end else if (state_q == LdDrain && abort_i) begin
         aborting_q <= 1'b1;
+      end
+
+      // An aborted load keeps its read error for CNT_AXI_ERRORS, and ABORTED still decides
+      // its status.
+      if (read_fault || (state_q == LdDrain && done_error)) begin
+        read_error_q <= 1'b1;
       end
     end
   end
@@ -495,6 +504,7 @@ module omp_dict_loader
   end
 
   assign slot_extent_o = slot_extent_q;
+  assign read_error_o  = read_error_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

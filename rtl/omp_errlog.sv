@@ -15,6 +15,7 @@ module omp_errlog
     input logic                   load_start_i,
     input logic                   load_done_i,
     input omp_load_status_e       load_status_i,
+    input logic                   load_read_error_i,
     input logic            [31:0] load_dict_id_i,
     input logic                   load_slot_i,
     input omp_slot_info_t  [ 1:0] slot_info_i,
@@ -247,7 +248,7 @@ module omp_errlog
         + increment_t'(qstore_ecc_valid_i && qstore_ecc_i.uncorrectable)
         + increment_t'(pilot_ecc_valid_i && pilot_ecc_i.uncorrectable);
     increment[CntAxiErrors]     = increment_t'(events_i.axi_errors)
-        + increment_t'(load_done_i && (load_status_i == LoadReadError) && !load_ecc);
+        + increment_t'(load_done_i && load_read_error_i && !load_ecc);
     increment[CntWatchdog] = increment_t'(events_i.watchdogs);
     increment[CntAborts] = increment_t'(events_i.abort_kill);
     increment[CntAbortsIgnored] = increment_t'(events_i.abort_ignored);

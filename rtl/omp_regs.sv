@@ -35,6 +35,7 @@ module omp_regs
     output omp_load_desc_t         load_desc_o,
     input  omp_load_status_e       load_status_i,
     input  logic                   load_done_i,
+    input  logic                   load_read_error_i,
     input  omp_slot_info_t   [1:0] slot_info_i,
 
     // engine state
@@ -192,6 +193,7 @@ module omp_regs
       .load_start_i       (load_start_q),
       .load_done_i        (load_done_i),
       .load_status_i      (load_status_i),
+      .load_read_error_i  (load_read_error_i),
       .load_dict_id_i     (load_desc_q.dict_id),
       .load_slot_i        (load_desc_q.slot),
       .slot_info_i        (slot_info_i),

@@ -97,6 +97,7 @@ module omp_top
   omp_load_desc_t       load_desc;
   omp_load_status_e     load_status;
   logic                 load_done;
+  logic                 load_read_error;
   logic [31:0]          scrub_interval;
   logic                 scrub_event_valid;
   omp_scrub_event_t     scrub_event;
@@ -210,6 +211,7 @@ module omp_top
       .load_desc_o       (load_desc),
       .load_status_i     (load_status),
       .load_done_i       (load_done),
+      .load_read_error_i (load_read_error),
       .scrub_interval_o  (scrub_interval),
       .ecc_valid_i       (dict_ecc_valid),
       .ecc_i             (dict_ecc),
@@ -291,6 +293,7 @@ module omp_top
       .load_desc_i      (load_desc),
       .load_status_o    (load_status),
       .load_done_o      (load_done),
+      .load_read_error_o(load_read_error),
       .slot_info_o      (slot_info),
       .slot_in_use_i    (slot_in_use),
       .scrub_interval_i (scrub_interval),

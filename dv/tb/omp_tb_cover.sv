@@ -83,6 +83,11 @@ module omp_tb_cover
     }
   endgroup
 
+  // VERDICTS ON A RISING ENERGY
+  covergroup cg_rise with function sample (omp_stop_e reason);
+    cp_rise: coverpoint reason {bins stalled_atom_dropped = {StopStalled};}
+  endgroup
+
   // AXI ERRORS BY TRANSFER KIND
   // For descriptor and pilot reads the flag tells whether the failing job is the prefetched
   // one (an older job is still in its place). A result or completion write belongs to the
@@ -175,6 +180,7 @@ module omp_tb_cover
 
   cg_completion completion_cov = new;
   cg_stop stop_cov = new;
+  cg_rise rise_cov = new;
   cg_axi_error axi_error_cov = new;
   cg_ecc ecc_cov = new;
   cg_slot slot_cov = new;
@@ -218,6 +224,13 @@ module omp_tb_cover
       if (omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.status == StatusOk) begin
         stop_cov.sample(omp_tb_top.u_dut.u_job_mgr.u_completer.job_q.stop);
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && omp_tb_top.u_dut.u_seq.orth_stat_i.verdict_valid
+        && !omp_tb_top.u_dut.u_seq.verdict_e0_q && omp_tb_top.u_dut.u_seq.orth_stat_i.rise) begin
+      rise_cov.sample(omp_tb_top.u_dut.u_seq.verdict_reason);
     end
   end
 

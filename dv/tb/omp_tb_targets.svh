@@ -466,6 +466,9 @@ task test_corner_stops();
   real aim[];
   real bre[];
   real bim[];
+  real pre[];
+  real pim[];
+  bit rose;
   int unsigned n;
   int unsigned rejects;
   u_mem.configure(2, 20, 10);
@@ -527,6 +530,31 @@ task test_corner_stops();
   make_pilots(0, 3, 1.0, 0.01, pilots);
   submit_job(0, min2(16, Cfg.k_max), f32_bits(pilot_energy(pilots) * 0.999), pilots);
   check(jobs[$].iterations > 0, "model stopped a job with the threshold below E(0)");
+  run_batch();
+
+  // energy raised by rounding, K 1
+  // Pilots orthogonal to both columns leave the update only rounding to remove, and that
+  // rounding raises the energy in about one job of four, so jobs go in until one does.
+  unit_vector(16, 0, 16, are, aim);
+  unit_vector(16, 0, 16, bre, bim);
+  words = new[16 * 2];
+  put_column(16, 0, 1.0, are, aim, words);
+  put_column(16, 1, 1.0, bre, bim, words);
+  load_dictionary(1, 16, 2, $urandom, words);
+  orthogonalize(bre, bim, are, aim);
+  set_tune(32'h3A80_0000, 4, 32'h0);
+  rose = 0;
+  for (int attempt = 0; attempt < 32 && !rose; attempt++) begin
+    unit_vector(16, 0, 16, pre, pim);
+    orthogonalize(pre, pim, are, aim);
+    orthogonalize(pre, pim, bre, bim);
+    pilots = new[16];
+    foreach (pilots[row]) pilots[row] = {q15(pim[row]), q15(pre[row])};
+    submit_job(1, 1, 32'h0, pilots);
+    rejects += jobs[$].rejects;
+    rose = jobs[$].stop == StopStalled && jobs[$].support == 0 && jobs[$].iterations == 1;
+  end
+  check(rose, "model raised the energy of none of the orthogonal-pilot jobs");
   run_batch();
   u_apb.read(RegCntPivotRejects, value);
   check_eq(value, rejects, "CNT_PIVOT_REJECTS after the masked jobs");

@@ -367,9 +367,8 @@ cover statements in the harness, which name the step where the cases that
 matter are first reached. The steps given below come from those cover
 statements run in SymbiYosys cover mode outside ``make formal``, which
 runs the proofs only, so they are not rechecked when the RTL changes. On
-two cores of a shared and
-busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
-147 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
+a shared and busy machine, ``make formal`` passed all five proofs in
+63 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
 assertions that a proof checks inside a module sit under ``FORMAL``
 outside the simulation block, and RAM wrappers elaborate to their macros.
 
@@ -387,8 +386,9 @@ completer    ``omp_completer``           k-induction  entries in CQ_TAIL order w
                                                       beats before the entry, no wait on a
                                                       write request or the entry's beat,
                                                       and progress
-dma_wr       ``omp_dma_wr`` with         k-induction  the write client's contract: a request
-             ``omp_dma_split``           (unbounded)  is taken whenever the previous one is
+dma_wr       ``omp_dma_wr`` with         k-induction  the write client's contract for
+             ``omp_dma_split``           (unbounded)  requests of up to 8 beats: a request is
+                                                      taken whenever the previous one is
                                                       done, its first beat in the next
                                                       cycle, and its done after its last beat
 ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order

@@ -387,10 +387,11 @@ completer    ``omp_completer``           k-induction  entries in CQ_TAIL order w
                                                       write request or the entry's beat,
                                                       and progress
 dma_wr       ``omp_dma_wr`` with         k-induction  the write client's contract for
-             ``omp_dma_split``           (unbounded)  requests of up to 8 beats: a request is
-                                                      taken whenever the previous one is
-                                                      done, its first beat in the next
-                                                      cycle, and its done after its last beat
+             ``omp_dma_split``           (unbounded)  requests of up to 8 beats: a request
+                                                      is taken whenever the previous one
+                                                      is done, its first beat in the next
+                                                      cycle, and its done after its last
+                                                      beat
 ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order
              ``omp_job_fetch`` and                    with their own tags, the job at
              ``omp_job_handoff``                      CQ_TAIL is always held somewhere and

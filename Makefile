@@ -13,6 +13,7 @@ FULL_TESTS += pilot_address_checks abort_sweep
 FULL_TESTS += full_ring lone_write_errors watchdog_prefetched slot_events
 FULL_TESTS += refused_load_race burst_pilot_errors burst_load_errors burst_write_errors
 FULL_TESTS += later_faults counter_saturation load_while_scrubbing
+FULL_TESTS += load_abort_drain load_status_after_start
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 LANES32_TESTS += fuzz-seed4

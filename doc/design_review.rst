@@ -113,9 +113,10 @@ row   failing case                                    severity  fix             
       by its watchdog, because the count started                array is free for the job.
       with the pilots.
 7     LOAD_STATUS read in the transfer right after a  minor     The status reads BUSY, or BAD_SHAPE for a   ``registers_b2b`` (BUSY in the transfer
-      START shows the previous load's status.                   refused shape, from the cycle after the     right after START). No test reads
-                                                                write.                                      BAD_SHAPE in that transfer, and
-                                                                                                            ``load_refused`` reads it 8 cycles later.
+      START shows the previous load's status.                   refused shape, from the cycle after the     right after START),
+                                                                write.                                      ``load_status_after_start`` (LOAD_STATUS,
+                                                                                                            STATUS and both slots in the two transfers
+                                                                                                            after accepted and refused STARTs)
 8     A job checked in the cycle of a START that is   minor     Only a start that the dictionary store      ``refused_load_race`` (refused shape and
       then refused with BAD_SHAPE completes                     takes counts in the descriptor check. The   refused START while a load runs, landed on
       DICT_NOT_READY, although no slot changed.                 register file applies the store's shape     the check's cycle and 3 cycles either

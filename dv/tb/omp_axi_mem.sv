@@ -360,6 +360,30 @@ module omp_axi_mem
     return 1'b1;
   endfunction
 
+  // HELD BEATS
+  // The beat of an ID numbered `held_beat[id]` (over the ID's beats since reset) waits until
+  // it is released, and the beats of other IDs go on. A released beat goes out at the next
+  // selection, ahead of every other ID, so a test can place it on a chosen cycle.
+  int held_beat[16] = '{default: -1};
+  bit rushed[16] = '{default: 1'b0};
+
+  function automatic void hold_beat(logic [3:0] id, int unsigned beat);
+    held_beat[id] = beat;
+    rushed[id] = 1'b0;
+  endfunction
+
+  function automatic void release_beat(logic [3:0] id);
+    held_beat[id] = -1;
+    rushed[id] = 1'b1;
+  endfunction
+
+  function automatic bit beat_held(int index);
+    logic [3:0] id;
+    if (index < 0) return 1'b0;
+    id = reads[index].id;
+    return held_beat[id] >= 0 && id_beats[id] == held_beat[id];
+  endfunction
+
   function automatic int load_reads();
     int count = 0;
     foreach (reads[i]) if (reads[i].id == AxiIdLoad) count++;
@@ -376,6 +400,8 @@ module omp_axi_mem
       rsp_o.r <= '0;
     end else begin
       int index;
+      int active_index;
+      bit active_free;
       int candidates[$];
       cycle++;
 
@@ -421,12 +447,18 @@ module omp_axi_mem
 
       // next R beat
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        if (active_valid && (!interleave || chance(50))) begin
-          index = find_read(active_order);
+        index = -1;
+        foreach (reads[i]) if (index < 0 && rushed[reads[i].id] && read_eligible(i)) index = i;
+        active_index = active_valid ? find_read(active_order) : -1;
+        active_free  = active_index >= 0 && !beat_held(active_index);
+        if (index >= 0) begin
+          rushed[reads[index].id] = 1'b0;
+        end else if (active_free && (!interleave || chance(50))) begin
+          index = active_index;
         end else begin
           candidates.delete();
-          foreach (reads[i]) if (read_eligible(i)) candidates.push_back(i);
-          if (candidates.size() == 0) index = active_valid ? find_read(active_order) : -1;
+          foreach (reads[i]) if (read_eligible(i) && !beat_held(i)) candidates.push_back(i);
+          if (candidates.size() == 0) index = active_free ? active_index : -1;
           else index = candidates[$urandom%candidates.size()];
         end
         if (index >= 0) begin

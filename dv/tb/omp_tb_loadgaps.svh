@@ -47,19 +47,16 @@ task drain_abort(output longint unsigned done_at);
   done_at = u_mem.cycle;
 endtask
 
-// An aborted load logs LOAD_ABORT. Whether the read error it met is logged as well, and
-// with which code, is not fixed, so a LOAD_READ entry for the same load is allowed once.
+// An aborted load logs its LOAD_ABORT entry only, also when one of its reads failed.
 task expect_drain_log(logic [31:0] dict_id, string what);
   bit found;
   logic [95:0] entry;
   int unsigned aborts;
-  int unsigned read_errors;
   do begin
     pop_log(found, entry[31:0], entry[63:32], entry[95:64]);
     if (found) dictionary_log.push_back(entry);
   end while (found);
   aborts = 0;
-  read_errors = 0;
   while (dictionary_log.size() > 0) begin
     entry = dictionary_log.pop_front();
     if (entry[16] && entry[28:24] == ErrSrcLoadAbort) begin
@@ -68,14 +65,6 @@ task expect_drain_log(logic [31:0] dict_id, string what);
                what, ": LOAD_ABORT entry word 0"});
       check_eq(entry[63:32], dict_id, {what, ": LOAD_ABORT dictionary ID"});
       check_eq(entry[95:64], 1, {what, ": LOAD_ABORT detail, the slot"});
-    end else if (entry[16] && entry[28:24] == ErrSrcLoadRead) begin
-      read_errors++;
-      check(entry[7:0] inside {LoadReadError, LoadAborted}, $sformatf(
-            "%s: LOAD_READ entry code 0x%02h", what, entry[7:0]));
-      check_eq({entry[31:29], entry[23:8]}, {3'd0, 7'd0, 1'b1, 8'd0}, {
-               what, ": LOAD_READ entry ring index, kind and reserved bits"});
-      check_eq(entry[63:32], dict_id, {what, ": LOAD_READ dictionary ID"});
-      check_eq(entry[95:64], 1, {what, ": LOAD_READ detail, the slot"});
     end else begin
       fail($sformatf(
            "%s: unexpected error-log entry %08h %08h %08h",
@@ -87,8 +76,6 @@ task expect_drain_log(logic [31:0] dict_id, string what);
     end
   end
   check_eq(aborts, 1, {what, ": LOAD_ABORT entries"});
-  check(read_errors <= 1, $sformatf("%s: %0d LOAD_READ entries for one load", what, read_errors));
-  $display("%s: the read error of the aborted load was %0slogged", what, read_errors ? "" : "not ");
 endtask
 
 // Loads slot 1 while jobs run on slot 0. One beat of the load gets `resp`, and the load is

@@ -493,7 +493,8 @@ assertions at the end of that module: ``a_done_after_pilots_freed`` and
 ``a_job_held_once`` (``omp_ring_fetch``), ``a_tail_job_held``
 (``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``,
 ``a_take_starts_write``, ``a_request_taken`` and ``a_entry_beat_taken``
-(``omp_completer``), ``a_write_slot_free``
+(``omp_completer``), ``a_idle_takes_request``, ``a_first_beat_taken`` and
+``a_data_before_done`` (``omp_dma_wr``), ``a_write_slot_free``
 (``omp_dict_loader``), ``a_reads_limit``, ``a_load_reads_limit``,
 ``a_job_read_finds_slot`` and ``a_beat_in_request`` (``omp_dma_rd``), and
 ``a_flags_exclusive`` and ``a_corrected_one_bit`` (``omp_secded_dec``).
@@ -528,7 +529,9 @@ of the bursts not yet sent, and the proof closes by induction at depth 2.
 With requests of up to 33 beats, the longest result write of the
 default build, the induction had not finished after six minutes, so
 requests of more than 8 beats and the 64-beat burst split rest on the
-assertions ``a_request_taken`` and ``a_entry_beat_taken`` in simulation.
+assertions ``a_idle_takes_request`` and ``a_first_beat_taken`` of the
+write side and ``a_request_taken`` and ``a_entry_beat_taken`` of the
+completer, in simulation.
 
 The ring-fetch harness models the DMA clients (four descriptor beats, then
 the done), a sequencer that accepts at most two jobs, gives each done in

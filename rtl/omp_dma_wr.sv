@@ -288,6 +288,12 @@ module omp_dma_wr
       w_q
   ));
 
+  a_idle_takes_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_q && !active_q |-> wr_req_ready_o);
+
+  a_first_beat_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> wr_data_ready_o);
+
   a_bready_after_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> b_ready_o);
 `endif

@@ -13,6 +13,7 @@ FULL_TESTS += pilot_address_checks abort_sweep
 FULL_TESTS += full_ring lone_write_errors watchdog_prefetched slot_events
 FULL_TESTS += refused_load_race burst_pilot_errors burst_load_errors burst_write_errors
 FULL_TESTS += later_faults counter_saturation load_while_scrubbing
+FULL_TESTS += scrub_multi_fatal watchdog_b2b_target
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 LANES32_TESTS += fuzz-seed4
@@ -58,7 +59,7 @@ ALL_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 # make -j starts runs in list order, so the longest go first and the last job does not
 # start late. The order follows the wall times that each run leaves in <test>.time; runs
 # not named here follow in their own order.
-LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b run-0-fill_beside_jobs run-1-capacity \
+LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b_target run-0-watchdog_b2b run-0-fill_beside_jobs run-1-capacity \
 	run-0-axi_error_matrix run-0-fuzz-seed2 run-0-fuzz-seed1 run-1-fuzz-seed4 run-0-abort_during_load \
 	run-0-scrub_extent run-0-shapes run-0-back_to_back run-0-random run-0-random-seed2 run-0-support
 TEST_RUNS := $(foreach r,$(LONG_RUNS),$(filter $(r),$(ALL_RUNS))) $(filter-out $(LONG_RUNS),$(ALL_RUNS))

@@ -119,6 +119,7 @@ module omp_tb_top
     `include "omp_tb_bursts.svh"
     `include "omp_tb_sweep.svh"
     `include "omp_tb_scrubtests.svh"
+    `include "omp_tb_relgaps.svh"
 `endif
   endclass
 
@@ -224,6 +225,8 @@ module omp_tb_top
       "later_faults": env.test_later_faults();
       "counter_saturation": env.test_counter_saturation();
       "load_while_scrubbing": env.test_load_while_scrubbing();
+      "scrub_multi_fatal": env.test_scrub_multi_fatal();
+      "watchdog_b2b_target": env.test_watchdog_b2b_target();
       default: fail($sformatf("unknown test %s", test));
     endcase
 `endif

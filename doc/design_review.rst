@@ -32,11 +32,12 @@ row   failing case                                    severity  fix             
       job while two jobs share the datapath.                    flags carry the ring index.                 (abort and watchdog expiry of the first
                                                                                                             job around its back substitution while the
                                                                                                             second searches)
-4     A watchdog started at admission charges a       serious   The count starts when the array is free     ``watchdog_b2b`` (64 back-to-back jobs,
-      prefetched job for the job ahead of it.                   for the job.                                limit 12.5 % above one job's own run, jobs
-                                                                                                            of M=64, N=256, K=8 rather than the target
-                                                                                                            shape), ``watchdog_expiry`` (a pilot read
-                                                                                                            held back 20,000 cycles)
+4     A watchdog started at admission charges a       serious   The count starts when the array is free     ``watchdog_b2b_target`` (64 back-to-back
+      prefetched job for the job ahead of it.                   for the job.                                jobs of the target shape M=128, N=512,
+                                                                                                            K=16, limit 12.5 % above one job's own
+                                                                                                            run), ``watchdog_b2b`` (the same at M=64,
+                                                                                                            N=256, K=8), ``watchdog_expiry`` (a pilot
+                                                                                                            read held back 20,000 cycles)
 5     A dead prefetched job holds its place until     serious   Dead jobs retire into an in-order pending   ``pilot_error_prefetched``,
       the running job ends, breaking the 2,000-cycle            completion queue at once.                   ``abort_prefetched`` (both measure the
       bound.                                                                                                next read against the bound)
@@ -126,7 +127,10 @@ row   failing case                                    severity  fix             
 10    The scrubber read a double-bit word twice in    minor     A re-read of a row enables only the banks   ``scrub_rows`` (a double-bit word below
       one step and counted it once in CNT_ECC_FATAL.            above the last write-back and leaves out    and above corrected banks, a lone
                                                                 the double-bit words already reported, so   double-bit word, counters and log exact),
-                                                                each is read and counted once per pass.     ``fuzz`` (random fault test, CNT_ECC_FATAL
+                                                                each is read and counted once per pass.     ``scrub_multi_fatal`` (two to four
+                                                                                                            double-bit words in one row, adjacent and
+                                                                                                            distant banks, beside corrected words),
+                                                                                                            ``fuzz`` (random fault test, CNT_ECC_FATAL
                                                                                                             exact with the scrubber on)
 11    A kill squashed the lane op at the operand      serious   A squash drops the write-back of a lane     ``abort_sweep`` (40 aborts over a job's
       stage but not its orthogonalizer write-back,              result together with its op.                run, fails on the design without the fix),

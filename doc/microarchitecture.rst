@@ -164,6 +164,13 @@ one already rejected. The orthogonalizer keeps the energy of the last
 atom kept, and that energy never rises within a job. Both rules are
 checked by assertions.
 
+The computed energy itself can rise. When the residual is nearly
+orthogonal to every atom, the projection removes less than the rounding
+of the residual update adds, and the verdict drops the atom with stop
+reason STALLED. ``corner_stops`` reaches this with pilots orthogonal to
+both columns of a 16 x 2 dictionary, which raise the energy in about one
+job of four.
+
 Dictionary reads
 ----------------
 
@@ -249,6 +256,91 @@ sees its own pass, because a hold is seen only four cycles after its MAC.
 After the last full group of a search three slots stay empty ahead of its
 SQUARE, and the packed group, if any, starts after it. The single squarer
 at the adder tree output still serves DOT_SEARCH.
+
+Orthogonalizer lanes
+--------------------
+
+The residual rm and the working column xi are held in flops, one
+``omp_orth_slice`` per lane. A slice holds its lane's FOLDS =
+ceil(M_MAX / LANES) entries of each, so lane l, fold f holds row
+f * LANES + l. The slice also holds the subtract-round write-back of the
+lane product or accumulator, the pilot load, the dictionary column load,
+the lane's scaled Q word and the lane's A and B operand selects. Its only
+parameter is ``Cfg``, which is the same for every instance, so the slice
+is synthesized once and every lane links the same netlist. The lane index
+comes in on ``lane_i``, and the lane takes word l mod 4 of each pilot row,
+because every fold starts on a pilot row boundary.
+
+``omp_orth_lanes`` keeps what all lanes share:
+
+=======================  ===================================================
+part                     contents
+=======================  ===================================================
+write-back pipeline      kind, fold and column of a write-back, delayed to
+                         the lane product (``prod_wb``) and accumulator
+                         (``acc_wb``)
+renormalization sweep    busy flag and fold counter
+broadcast row            lane select of the slices' row outputs, rounding
+                         to rb and the row register
+Q write control          ``q_wr``, column and fold of the scaled Q column
+=======================  ===================================================
+
+Each slice has one subtractor per write-back source and one shifter pair,
+and the write-back fold only steers which entry takes the result. The
+coefficients and the scale stay in ``omp_orth``.
+
+Renormalization
+~~~~~~~~~~~~~~~
+
+``omp_orth_stop`` asserts ``renorm`` for one cycle after every energy, with
+the shift k. The slices shift one fold a cycle through their own shifter
+pair. Fold f is shifted in cycle t + f, where t is the cycle of ``renorm``,
+so fold 0 is shifted in the cycle in which the whole residual was shifted
+before the slices existed. The sweep covers all FOLDS of the build (one on
+build 5, two on the default build and eight on build 1), whatever the
+job's M. Folds past the job's M hold zero after the pilot load, and a
+shifted zero stays zero.
+
+The search reads the residual in fold order, at most one fold a cycle,
+and its first read comes after cycle t. A row read or an ``OrthBRbFold``
+operand therefore finds its fold already shifted, and the sequencer keeps
+its timing. The next residual write-back comes in the update program, long
+after the sweep has ended. These assertions in ``omp_orth_lanes`` check
+every read and write during a sweep:
+
+===============================  =============================================
+assertion                        fails when
+===============================  =============================================
+``a_row_renormalized``           a broadcast row read takes a fold at or past
+                                 the one being shifted
+``a_operand_renormalized``       an ``OrthBRbFold`` operand reads a fold at or
+                                 past the one being shifted, or an
+                                 ``OrthARm`` or ``OrthBRm`` operand reads a
+                                 fold past it
+``a_write_back_renormalized``    an ``OrthWbRmMul`` write-back lands on a fold
+                                 at or past the one being shifted
+``a_renorm_after_sweep``         ``renorm`` comes while a sweep still runs
+``a_pilot_after_sweep``          a pilot write comes while a sweep still runs
+===============================  =============================================
+
+The ``OrthARm`` and ``OrthBRm`` operands take the slice's next-state value,
+so they may read the fold being shifted in that cycle.
+
+A sweep never meets the next job's pilot load. After a job's last energy
+come its verdict, its finish and the next job's pilot reads through the
+slot pipe, which together take longer than the eight cycles of the longest
+sweep. A kill leaves a sweep running, since it shifts only the aborted
+job's residual, which nothing reads again, and the drain after a kill is
+longer still.
+
+Broadcast row
+~~~~~~~~~~~~~
+
+The broadcast row is selected in two levels. Each slice drives the entry
+of the row's fold on ``row_o``, and ``omp_orth_lanes`` selects the lane
+(LANES:1, 36 bits), rounds it to rb and registers it, two cycles ahead of
+the op as before. The select is not pipelined further. Its timing at
+the full block is known only from the block's own synthesis.
 
 LS unit operations
 ------------------
@@ -360,9 +452,8 @@ cover statements in the harness, which name the step where the cases that
 matter are first reached. The steps given below come from those cover
 statements run in SymbiYosys cover mode outside ``make formal``, which
 runs the proofs only, so they are not rechecked when the RTL changes. On
-two cores of a shared and
-busy machine, ``taskset -c 2,3 make formal`` passed all four proofs in
-147 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
+a shared and busy machine, ``make formal`` passed all five proofs in
+63 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
 assertions that a proof checks inside a module sit under ``FORMAL``
 outside the simulation block, and RAM wrappers elaborate to their macros.
 
@@ -377,7 +468,15 @@ completer    ``omp_completer``           k-induction  entries in CQ_TAIL order w
                                          (unbounded)  taken job's tag, ring index, phase and
                                                       next sequence number, one entry per
                                                       job, result writes of support + 1
-                                                      beats before the entry, and progress
+                                                      beats before the entry, no wait on a
+                                                      write request or the entry's beat,
+                                                      and progress
+dma_wr       ``omp_dma_wr`` with         k-induction  the write client's contract for
+             ``omp_dma_split``           (unbounded)  requests of up to 8 beats: a request
+                                                      is taken whenever the previous one
+                                                      is done, its first beat in the next
+                                                      cycle, and its done after its last
+                                                      beat
 ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order
              ``omp_job_fetch`` and                    with their own tags, the job at
              ``omp_job_handoff``                      CQ_TAIL is always held somewhere and
@@ -392,8 +491,9 @@ The SECDED harness has no state, so one step covers every input.
 The rules that can be stated inside a module also run in simulation as
 assertions at the end of that module: ``a_done_after_pilots_freed`` and
 ``a_job_held_once`` (``omp_ring_fetch``), ``a_tail_job_held``
-(``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``
-and ``a_take_starts_write`` (``omp_completer``), ``a_write_slot_free``
+(``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``,
+``a_take_starts_write``, ``a_request_taken`` and ``a_entry_beat_taken``
+(``omp_completer``), ``a_write_slot_free``
 (``omp_dict_loader``), ``a_reads_limit``, ``a_load_reads_limit``,
 ``a_job_read_finds_slot`` and ``a_beat_in_request`` (``omp_dma_rd``), and
 ``a_flags_exclusive`` and ``a_corrected_one_bit`` (``omp_secded_dec``).
@@ -402,8 +502,13 @@ beats per ID, are checked in simulation by the testbench scoreboard.
 
 The completer harness offers the job at CQ_TAIL from the retire table or
 as a done record, never both, and answers writes with free ready and done
-timing. A result write must carry exactly support + 1 beats with ``last``
-on the final one, and an entry write one beat. For progress, a job ready
+timing within the write side's contract, which the ``dma_wr`` proof
+establishes. A result write must carry exactly support + 1 beats with
+``last`` on the final one, and an entry write one beat. Because the write
+side is idle whenever the completer takes a job or its result write is
+done, the result request, the entry request and the entry's beat are
+taken in the cycle they are offered. The harness proves this, so the
+completer has no wait in those three states. For progress, a job ready
 at the tail is taken in the cycle the completer is idle, its first write
 request follows in the next cycle, and CQ_TAIL moves in the cycle of the
 entry write's done. The entry write request of a killed or failed job
@@ -411,6 +516,19 @@ thus follows one cycle after the job is taken, and the rest is the
 response time of the write itself.
 The proof closes by k-induction at depth 12 with invariants that tie the
 harness to the completer's state and its beat FIFO.
+
+The write-side harness gives ``omp_dma_wr`` a client that holds a
+request until it is taken and then sends exactly its beats with ``last``
+on the final one, and an AXI subordinate with free AW, W and B timing
+whose B comes only after the last W beat of its burst. Requests start on
+any 16-byte address and are at most 8 beats long, so a request that
+crosses a 4 KiB page is split in two. The invariants count the beats not
+yet on W (in the skid buffer or still with the client) against the beats
+of the bursts not yet sent, and the proof closes by induction at depth 2.
+With requests of up to 33 beats, the longest result write of the
+default build, the induction had not finished after six minutes, so
+requests of more than 8 beats and the 64-beat burst split rest on the
+assertions ``a_request_taken`` and ``a_entry_beat_taken`` in simulation.
 
 The ring-fetch harness models the DMA clients (four descriptor beats, then
 the done), a sequencer that accepts at most two jobs, gives each done in

@@ -4,13 +4,14 @@ Design review
 The architecture was reviewed before design work, independently of its
 writing and from the requirements and the architecture alone. Each row is
 a failing case the review showed, with the fix taken into the architecture
-and the test or run that covers it. The tests named here are those of ``make test`` on the
-default build unless another build or target is named. A run that fails on
-the design as it stands is listed in ``dv/known_failures.txt`` and in the
-known issues of the README. Where a covering run is narrower than the
-case, the row says what it leaves out. The runs outside ``make test``
-(``make fuzz-seeds`` and ``make load-beside-jobs``) were last made as the
-README's measured results state, and not on every change since.
+and the test or run that covers it. The tests named here are those of
+``make test`` on the default build unless another build or target is
+named. A run that fails on the design as it stands is listed in
+``dv/known_failures.txt`` and in the known issues of the README. Where a
+covering run is narrower than the case, the row says what it leaves out.
+The runs outside ``make test`` (``make fuzz-seeds`` and
+``make load-beside-jobs``) were last made as the README's measured results
+state, and not on every change since.
 
 First review
 ------------

@@ -75,10 +75,11 @@ Registers
 ---------
 
 All registers are 32 bits wide at word-aligned offsets. The engine decodes
-PADDR[11:0] only, so the map repeats every 4 KiB. The APB port has no
-wait states. A read returns the register as it stood in the cycle of the
-transfer's setup phase, and a write takes effect in the cycle after its
-access phase. Bits not listed read as zero and are ignored on a write.
+PADDR[11:0] only, so the map repeats every 4 KiB. Out of reset the APB
+port has no wait states. A read returns the register as it stood in the
+cycle of the transfer's setup phase, and a write takes effect in the cycle
+after its access phase. Bits not listed read as zero and are ignored on a
+write.
 
 =======  ===================  ======  ===========  ===========================================
 offset   name                 access  reset        fields
@@ -151,8 +152,8 @@ ends, or until LOAD_DONE is set for a refused START.
 
 The datapath reads PIVOT_THRESHOLD, REJECT_LIMIT and STALL_RATIO each
 time it uses them, so a write while a job runs takes effect within that
-job. The host changes them only while STATUS.BUSY is clear when every job
-must see one setting.
+job. When every job must see one setting, the host changes them only
+while STATUS.BUSY is clear.
 
 An access gets PSLVERR, and a write then has no effect, when:
 
@@ -419,8 +420,7 @@ An accepted START moves the slot to LOADING, and SLOTn_STATE,
 SLOTn_SHAPE and SLOTn_DICT_ID show the new load from the second cycle
 after the START write. A read in the transfer right after the START can
 therefore still show the slot as it was, while LOAD_STATUS already reads
-BUSY. Only one load runs
-at a time, and the other slot is never touched.
+BUSY. Only one load runs at a time, and the other slot is never touched.
 
 Jobs that passed their check on the slot before the START finish on the
 old contents, and the load's first bank write waits until they have
@@ -570,8 +570,8 @@ stays bit-identical.
   is read. A scrubber correction counts when its word is written back.
 - CNT_ECC_FATAL counts one for every row read with a double-bit error.
 - A double-bit error read by a job makes it complete ECC_UNCORRECTABLE at
-  the end of its current datapath phase, also when a stop test fires in the same
-  iteration, unless an earlier fault already decided its status.
+  the end of its current datapath phase, also when a stop test fires in
+  the same iteration, unless an earlier fault already decided its status.
 - A double-bit error in the load buffer ends the load READ_ERROR, which is
   then not counted in CNT_AXI_ERRORS.
 

@@ -59,11 +59,11 @@ Job handshake
   ``job_ready``. The sequencer raises ``job_ready`` as a level when the
   array is free for a new job. While it is high, the watchdog of the
   oldest job not yet accepted runs, whether or not that job is ready to be
-  offered. This handshake is the one exception to the rule
-  above. The job manager raises ``job_valid`` only while ``job_ready`` is
-  high, because a prefetched job that is aborted must be able to leave
-  without reaching the sequencer. Once raised, ``job_valid`` holds until
-  the transfer.
+  offered. This handshake is the one exception to the valid/ready rule of
+  the conventions. The job manager raises ``job_valid`` only while
+  ``job_ready`` is high, because a prefetched job that is aborted must be
+  able to leave without reaching the sequencer. Once raised, ``job_valid``
+  holds until the transfer.
 - ``pilot_ready`` is high while the pilot buffer holds the complete
   pilots of the oldest accepted job that has not yet consumed them. The
   sequencer moves them into the residual and pulses ``pilot_free`` when
@@ -292,14 +292,13 @@ coefficients and the scale stay in ``omp_orth``.
 Renormalization
 ~~~~~~~~~~~~~~~
 
-``omp_orth_stop`` asserts ``renorm`` for one cycle after every energy, with
-the shift k. The slices shift one fold a cycle through their own shifter
-pair. Fold f is shifted in cycle t + f, where t is the cycle of ``renorm``,
-so fold 0 is shifted in the cycle in which the whole residual was shifted
-before the slices existed. The sweep covers all FOLDS of the build (one on
-build 5, two on the default build and eight on build 1), whatever the
-job's M. Folds past the job's M hold zero after the pilot load, and a
-shifted zero stays zero.
+``omp_orth_stop`` asserts ``renorm`` for one cycle after every energy,
+with the shift k. The slices shift one fold a cycle through their own
+shifter pair. Fold f is shifted in cycle t + f, where t is the cycle of
+``renorm``. The sweep covers all FOLDS of the build (one on build 5, two
+on the default build and eight on build 1), whatever the job's M. Folds
+past the job's M hold zero after the pilot load, and a shifted zero stays
+zero.
 
 The search reads the residual in fold order, at most one fold a cycle,
 and its first read comes after cycle t. A row read or an ``OrthBRbFold``
@@ -339,8 +338,9 @@ Broadcast row
 The broadcast row is selected in two levels. Each slice drives the entry
 of the row's fold on ``row_o``, and ``omp_orth_lanes`` selects the lane
 (LANES:1, 36 bits), rounds it to rb and registers it, two cycles ahead of
-the op as before. The select is not pipelined further. Its timing at
-the full block is known only from the block's own synthesis.
+the op. The select is not pipelined further. Its timing is not known yet,
+because it lies outside the slice and the synthesis of the whole block
+has not finished (see the known issues of the README).
 
 LS unit operations
 ------------------
@@ -379,8 +379,8 @@ START write, and only a start that passes it counts as a load start for a
 descriptor check in the same cycle. The job manager keeps ``slot_in_use``
 high for a slot while any job that passed its check on that slot has not
 completed, and the load's first bank write waits until it is low.
-``load_done`` pulses with the final ``load_status``. The job manager raises ``load_start``
-only while no load runs.
+``load_done`` pulses with the final ``load_status``. The job manager
+raises ``load_start`` only while no load runs.
 
 A dictionary of M rows and N atoms fills the first E = ceil(M * N / LANES)
 words of every bank in its slot. The full atom groups take G * M rows and
@@ -451,9 +451,9 @@ every input sequence from reset up to its depth. We chose each depth from
 cover statements in the harness, which name the step where the cases that
 matter are first reached. The steps given below come from those cover
 statements run in SymbiYosys cover mode outside ``make formal``, which
-runs the proofs only, so they are not rechecked when the RTL changes. On
-a shared and busy machine, ``make formal`` passed all five proofs in
-63 s. Yosys reads the RTL with SYNTHESIS defined, so the immediate
+runs the proofs only, so they are not rechecked when the RTL changes. Our
+last run of ``make formal`` passed all five proofs in 49 s, two proofs at
+a time. Yosys reads the RTL with SYNTHESIS defined, so the immediate
 assertions that a proof checks inside a module sit under ``FORMAL``
 outside the simulation block, and RAM wrappers elaborate to their macros.
 

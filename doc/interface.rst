@@ -486,7 +486,7 @@ has not finished). Otherwise the write is ignored, counted in
 CNT_ABORTS_IGNORED and not logged, and the job completes with its own
 status. A job that is already killed or already failed is not live.
 
-A killed job stops its own datapath work, waits for its own outstanding
+A killed job stops its own datapath work, waits for its outstanding
 AXI responses, and completes in ring order. A killed job that had not
 reached the array frees its prefetch place and the pilot buffer only once
 its last read response has arrived.

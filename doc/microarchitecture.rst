@@ -120,7 +120,7 @@ module                  role
 - Each job carries its deciding fault and at most one later fault found
   before the completer takes it (a failed read after an abort, or a kill
   after an ECC_UNCORRECTABLE done). The completer pushes them in that
-  order and then the faults of its own writes, one entry a cycle.
+  order and then the faults of its writes, one entry a cycle.
 - The R store, load-buffer, scrubber and load-end entries wait one deep
   per source in ``omp_errlog`` and enter the log in cycles without a job
   entry.
@@ -231,7 +231,7 @@ and ``end_search`` reports it in cycle t + ``SearchLatency``:
 Correlation square
 ------------------
 
-Each lane squares its rounded correlation on its own four multipliers,
+Each lane squares its rounded correlation on its four MAC multipliers,
 so the array has no squarer per lane. A SQUARE loads c into both operand
 registers of the lane and multiplies with ``conj_a`` set. The real part
 of conj(c) * c is c.re^2 + c.im^2, and the imaginary part is zero. The
@@ -293,7 +293,7 @@ Renormalization
 ~~~~~~~~~~~~~~~
 
 ``omp_orth_stop`` asserts ``renorm`` for one cycle after every energy,
-with the shift k. The slices shift one fold a cycle through their own
+with the shift k. The slices shift one fold a cycle through their
 shifter pair. Fold f is shifted in cycle t + f, where t is the cycle of
 ``renorm``. The sweep covers all FOLDS of the build (one on build 5, two
 on the default build and eight on build 1), whatever the job's M. Folds

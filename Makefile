@@ -268,36 +268,56 @@ load-beside-jobs: $(TB_DIR)/build$(DEFAULT_BUILD)/Vomp_tb_top
 	  exit $$rc
 
 # RANDOM SEEDS (outside CI for its run time)
-# The random fault test and the random test of every build run on FUZZ_SEEDS seeds from
+# The random fault test and the random test of FUZZ_BUILDS run on FUZZ_SEEDS seeds from
 # FUZZ_FIRST_SEED, up to JOBS at a time, seed by seed so that a stopped run has covered
-# every build alike. The summary counts the runs that left an exit code.
+# every build alike. The testbenches are plain builds of their own under FUZZ_DIR, compiled
+# one after another with the optimizer on every build, because an unoptimized 128-lane build
+# ran past RUN_TIMEOUT. A run that times out or leaves no summary line is a failure.
+FUZZ_DIR := build/tb_fuzz
+FUZZ_OPT ?= -O1
 FUZZ_SEEDS ?= 32
 FUZZ_FIRST_SEED ?= 1
+FUZZ_BUILDS ?= $(BUILDS)
 FUZZ_TESTS := fuzz random
 FUZZ_SEED_LIST = $(shell seq $(FUZZ_FIRST_SEED) $$(( $(FUZZ_FIRST_SEED) + $(FUZZ_SEEDS) - 1 )))
+FUZZ_BINS := $(foreach b,$(FUZZ_BUILDS),$(FUZZ_DIR)/build$(b)/Vomp_tb_top)
 
-fuzz-seeds: $(TB_BINS)
-	@for s in $(FUZZ_SEED_LIST); do for b in $(BUILDS); do for t in $(FUZZ_TESTS); do \
-	  echo "$$b $$t $$s"; done; done; done | \
-	  xargs -P $(JOBS) -L 1 sh -c 'dir=$(TB_DIR)/build$$0/seeds; mkdir -p $$dir; \
-	    timeout $(RUN_TIMEOUT) $(TB_DIR)/build$$0/Vomp_tb_top +TEST=$$1 +SEED=$$2 \
+$(FUZZ_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(@D)
+	@echo "== compile plain testbench, build $*"
+	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) --build-jobs $(JOBS) \
+	  -MAKEFLAGS "OPT_FAST=$(FUZZ_OPT) OPT_SLOW=-O0" -CFLAGS "-I$(CURDIR)/dv/model" \
+	  -f $(RTL_F) $(TB_SRCS) $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
+	  || { tail -n 40 $(@D)/compile.log; exit 1; }
+
+# Results of the listed builds and seeds are removed first, so the summary never counts a
+# run of an older design.
+fuzz-seeds: $(FUZZ_BINS)
+	@for s in $(FUZZ_SEED_LIST); do for b in $(FUZZ_BUILDS); do for t in $(FUZZ_TESTS); do \
+	  rm -f $(FUZZ_DIR)/build$$b/seeds/$$t-$$s.*; echo "$$b $$t $$s"; done; done; done | \
+	  xargs -P $(JOBS) -L 1 sh -c 'dir=$(FUZZ_DIR)/build$$0/seeds; mkdir -p $$dir; start=$$(date +%s); \
+	    timeout $(RUN_TIMEOUT) $(FUZZ_DIR)/build$$0/Vomp_tb_top +TEST=$$1 +SEED=$$2 \
 	      +verilator+seed+$$2 +verilator+rand+reset+2 > $$dir/$$1-$$2.log 2>&1; \
-	    echo $$? > $$dir/$$1-$$2.rc'
+	    echo $$? > $$dir/$$1-$$2.rc; echo $$(( $$(date +%s) - start )) > $$dir/$$1-$$2.time'
 	@$(MAKE) --no-print-directory fuzz-seeds-summary
 
+# Exit code 124 is the time-out of coreutils timeout.
 fuzz-seeds-summary:
-	@status=0; for b in $(BUILDS); do \
-	  seeds=""; checked=0; failed=0; list=""; \
+	@status=0; for b in $(FUZZ_BUILDS); do \
+	  seeds=""; checked=0; failed=0; longest=0; list=""; dir=$(FUZZ_DIR)/build$$b/seeds; \
 	  for t in $(FUZZ_TESTS); do runs=0; for s in $(FUZZ_SEED_LIST); do \
-	    dir=$(TB_DIR)/build$$b/seeds; [ -f $$dir/$$t-$$s.rc ] || continue; \
+	    [ -f $$dir/$$t-$$s.rc ] || continue; \
 	    runs=$$((runs + 1)); rc=$$(cat $$dir/$$t-$$s.rc); log=$$dir/$$t-$$s.log; \
+	    time=$$(cat $$dir/$$t-$$s.time 2>/dev/null || echo 0); [ $$time -gt $$longest ] && longest=$$time; \
 	    done_jobs=$$(sed -n 's/^jobs: [0-9]* submitted, \([0-9]*\) completed.*/\1/p' $$log | tail -n 1); \
 	    checked=$$((checked + $${done_jobs:-0})); \
 	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
-	    if [ "$$rc" != 0 ] || ! [[ "$$line" =~ ' 0 failed' ]]; then \
+	    if [ "$$rc" = 124 ]; then failed=$$((failed + 1)); list="$$list $$t:$$s(timed out)"; \
+	    elif [ "$$rc" != 0 ] || ! [[ "$$line" =~ ' 0 failed' ]]; then \
 	      failed=$$((failed + 1)); list="$$list $$t:$$s"; fi; \
 	  done; seeds="$$seeds $$t $$runs,"; done; \
-	  echo "build $$b: seeds run:$${seeds%,}; $$checked jobs checked; $$failed failed$${list:+ ($${list# })}"; \
+	  echo "build $$b: seeds run:$${seeds%,}; $$checked jobs checked; longest run $$longest s;" \
+	    "$$failed failed$${list:+ ($${list# })}"; \
 	  [ $$failed = 0 ] || status=1; \
 	done; exit $$status
 

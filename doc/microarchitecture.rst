@@ -189,6 +189,19 @@ highest priority and are never refused. Lane l receives:
 single-bit error or found a double-bit error, and carries the ring index
 of the request.
 
+Every bank has its own enable, write enable and write-data selects. We
+decode them from the stage-1 access tag and register them in
+``omp_dict_addr`` beside the bank address, so no cycle is added. With a
+single op register feeding all 128 macros, ``make synth`` of the default
+build missed setup by about 2 ns, and a copy per bank leaves each
+register with one macro to drive. Each copy is gated by its own bank
+enable to keep synthesis from merging the copies back into one flop.
+
+The scrub bank, the scrub read mask and the fill mask are sampled one
+cycle before the access reaches the banks. Their sources hold them until
+then, and the assertion ``a_bank_ctrl_matches_shared`` checks every copy
+against the shared decode of the bank stage.
+
 Lane micro-op
 -------------
 

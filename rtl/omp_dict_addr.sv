@@ -4,6 +4,7 @@ module omp_dict_addr
 #(
     parameter omp_cfg_t Cfg = DefaultCfg,
     parameter int unsigned TagW = 1,
+    parameter int unsigned CtrlW = 1,
     localparam int unsigned Lanes = Cfg.lanes,
     localparam int unsigned LaneW = $clog2(Lanes),
     localparam int unsigned SlotAddrW = $clog2(Cfg.slot_words),
@@ -25,10 +26,15 @@ module omp_dict_addr
     input logic [SlotAddrW-1:0] direct_addr_i,
     input logic [     TagW-1:0] tag_i,
 
+    // per-bank controls, decoded by the parent from s1_tag_o
+    output logic [ TagW-1:0]            s1_tag_o,
+    input  logic [Lanes-1:0][CtrlW-1:0] bank_ctrl_i,
+
     // bank side, two cycles later
     output logic                            valid_o,
     output logic [Lanes-1:0]                bank_en_o,
     output logic [Lanes-1:0][BankAddrW-1:0] bank_addr_o,
+    output logic [Lanes-1:0][    CtrlW-1:0] bank_ctrl_o,  // bank_ctrl_i of enabled banks
     output logic [LaneW-1:0]                amount_o,     // lane l reads bank l + amount
     output logic [ TagW-1:0]                tag_o
 );
@@ -104,6 +110,8 @@ module omp_dict_addr
     s1_tag_q         <= tag_i;
   end
 
+  assign s1_tag_o = s1_tag_q;
+
   // STAGE 2: PER-BANK ADDRESS
   lane_t      amount;
   slot_addr_t prod_group;
@@ -168,6 +176,18 @@ module omp_dict_addr
     end
   end
 
+  // Every bank's control register is gated by its own enable, so that synthesis cannot
+  // merge the copies back into one register driving every bank.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_ctrl_o <= '0;
+    end else begin
+      for (int b = 0; b < int'(Lanes); b++) begin
+        bank_ctrl_o[b] <= bank_en[b] ? bank_ctrl_i[b] : '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     bank_addr_o <= bank_addr;
     amount_o    <= amount;
@@ -182,6 +202,11 @@ module omp_dict_addr
   a_broadcast_all_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_valid_q && !s1_column_q |=> bank_en_o == '1);
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_ctrl
+    a_ctrl_only_when_enabled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !bank_en_o[b] |-> bank_ctrl_o[b] == '0);
+  end
 `endif
 
 endmodule

@@ -68,6 +68,15 @@ module omp_dict_store
 
   localparam int unsigned TagW = $bits(access_tag_t);
 
+  typedef struct packed {
+    logic enable;
+    logic write;
+    logic column;  // write data from the loader's column
+    logic scrub;   // write data from the scrubber
+  } bank_ctrl_t;
+
+  localparam int unsigned CtrlW = $bits(bank_ctrl_t);
+
   // LOAD WRITER
   logic                               load_wr_valid;
   logic                               load_wr_grant;
@@ -219,11 +228,18 @@ module omp_dict_store
   logic        [Lanes-1:0][BankAddrW-1:0] bank_addr;
   lane_t                                  bank_amount;
   access_tag_t                            bank_tag;
+  bank_ctrl_t  [Lanes-1:0]                s1_bank_ctrl;
+  bank_ctrl_t  [Lanes-1:0]                bank_ctrl;
   logic                                   s1_load_write_q;
+  // only the op of the stage-1 tag is decoded
+  /* verilator lint_off UNUSEDSIGNAL */
+  access_tag_t                            s1_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   omp_dict_addr #(
-      .Cfg (Cfg),
-      .TagW(TagW)
+      .Cfg  (Cfg),
+      .TagW (TagW),
+      .CtrlW(CtrlW)
   ) u_addr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -238,9 +254,12 @@ module omp_dict_store
       .n_i          (access_n),
       .direct_addr_i(access_direct_addr),
       .tag_i        (access_tag),
+      .s1_tag_o     (s1_tag),
+      .bank_ctrl_i  (s1_bank_ctrl),
       .valid_o      (bank_valid),
       .bank_en_o    (bank_en),
       .bank_addr_o  (bank_addr),
+      .bank_ctrl_o  (bank_ctrl),
       .amount_o     (bank_amount),
       .tag_o        (bank_tag)
   );
@@ -257,35 +276,54 @@ module omp_dict_store
       || (bank_valid && bank_tag.op inside {OpColumnWrite, OpFillWrite});
   assign load_column_taken = bank_valid && bank_tag.op == OpColumnWrite;
 
+  // BANK CONTROLS
+  // The controls are decoded from the stage-1 tag and registered once per bank beside the
+  // bank address, because a single op register driving every macro misses 400 MHz. The
+  // scrub bank and the masks are held by their sources until the access reaches the banks,
+  // so sampling them a cycle early gives the same enables.
+  logic [Lanes-1:0] fill_mask;  // banks from the first empty one up
+
+  assign fill_mask = ~((Lanes'(1) << load_wr_fill_bank) - Lanes'(1));
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_ctrl
+    always_comb begin
+      case (s1_tag.op)
+        OpScrubWrite: s1_bank_ctrl[b].enable = scrub_bank == lane_t'(b);
+        OpScrubRead:  s1_bank_ctrl[b].enable = scrub_read_mask[b];
+        OpFillWrite:  s1_bank_ctrl[b].enable = fill_mask[b];
+        default:      s1_bank_ctrl[b].enable = 1'b1;
+      endcase
+    end
+
+    assign s1_bank_ctrl[b].write  = s1_tag.op inside {OpColumnWrite, OpFillWrite, OpScrubWrite};
+    assign s1_bank_ctrl[b].column = s1_tag.op == OpColumnWrite;
+    assign s1_bank_ctrl[b].scrub  = s1_tag.op == OpScrubWrite;
+  end
+
   // BANKS
   logic              bank_write;
   logic  [Lanes-1:0] ram_en;
+  logic  [Lanes-1:0] ram_we;
   code_t [Lanes-1:0] ram_rdata;
   logic  [Lanes-1:0] s3_read_en_q;
   code_t [Lanes-1:0] s4_code_q;
-  logic  [Lanes-1:0] fill_mask;  // banks from the first empty one up
 
   assign bank_write = bank_tag.op inside {OpColumnWrite, OpFillWrite, OpScrubWrite};
-  assign fill_mask  = ~((Lanes'(1) << load_wr_fill_bank) - Lanes'(1));
 
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
     code_t wdata;
 
-    always_comb begin
-      case (bank_tag.op)
-        OpScrubWrite: ram_en[b] = bank_en[b] && scrub_bank == lane_t'(b);
-        OpScrubRead:  ram_en[b] = bank_en[b] && scrub_read_mask[b];
-        OpFillWrite:  ram_en[b] = bank_en[b] && fill_mask[b];
-        default:      ram_en[b] = bank_en[b];
-      endcase
-    end
+    assign ram_en[b] = bank_ctrl[b].enable;
+    assign ram_we[b] = bank_ctrl[b].write;
 
     always_comb begin
-      case (bank_tag.op)
-        OpColumnWrite: wdata = load_column[b];
-        OpScrubWrite:  wdata = scrub_word;
-        default:       wdata = '0;
-      endcase
+      if (bank_ctrl[b].column) begin
+        wdata = load_column[b];
+      end else if (bank_ctrl[b].scrub) begin
+        wdata = scrub_word;
+      end else begin
+        wdata = '0;
+      end
     end
 
     omp_ram_sp #(
@@ -294,7 +332,7 @@ module omp_dict_store
     ) u_ram (
         .clk_i  (clk_i),
         .en_i   (ram_en[b]),
-        .we_i   (bank_write),
+        .we_i   (ram_we[b]),
         .addr_i (bank_addr[b]),
         .wdata_i(wdata),
         .rdata_o(ram_rdata[b])
@@ -321,7 +359,7 @@ module omp_dict_store
       s3_valid_q   <= 1'b0;
       s4_valid_q   <= 1'b0;
     end else begin
-      s3_read_en_q <= bank_write ? '0 : ram_en;
+      s3_read_en_q <= ram_en & ~ram_we;
       s3_valid_q   <= bank_valid && !bank_write;
       s4_valid_q   <= s3_valid_q;
     end
@@ -432,6 +470,27 @@ module omp_dict_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_valid && bank_write && bank_tag.op != OpScrubWrite
       |-> bank_addr[0][BankAddrW-1] == load_wr_slot);
+
+  // Per-bank controls against the shared decode
+  for (genvar b = 0; b < Lanes; b++) begin : g_shared
+    logic shared_en;
+
+    always_comb begin
+      case (bank_tag.op)
+        OpScrubWrite: shared_en = bank_en[b] && scrub_bank == lane_t'(b);
+        OpScrubRead:  shared_en = bank_en[b] && scrub_read_mask[b];
+        OpFillWrite:  shared_en = bank_en[b] && fill_mask[b];
+        default:      shared_en = bank_en[b];
+      endcase
+    end
+
+    a_bank_ctrl_matches_shared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ram_en[b] == shared_en
+        && ram_we[b] == (bank_en[b] && bank_write)
+        && bank_ctrl[b].column == (bank_en[b] && bank_tag.op == OpColumnWrite)
+        && bank_ctrl[b].scrub == (bank_en[b] && bank_tag.op == OpScrubWrite));
+  end
 
   a_scrub_write_one_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -199,8 +199,12 @@ enable to keep synthesis from merging the copies back into one flop.
 
 The scrub bank, the scrub read mask and the fill mask are sampled one
 cycle before the access reaches the banks. Their sources hold them until
-then, and the assertion ``a_bank_ctrl_matches_shared`` checks every copy
-against the shared decode of the bank stage.
+then, with one exception. When the scrubbed slot stops being valid while
+a scrub read is in flight, the scrubber clears its floor and reported
+banks, and the read reaches the banks with the full mask, so the store
+takes the full mask in that case. The assertion
+``a_bank_ctrl_matches_shared`` checks every copy against the shared
+decode of the bank stage.
 
 Lane micro-op
 -------------

@@ -279,17 +279,22 @@ module omp_dict_store
   // BANK CONTROLS
   // The controls are decoded from the stage-1 tag and registered once per bank beside the
   // bank address, because a single op register driving every macro misses 400 MHz. The
-  // scrub bank and the masks are held by their sources until the access reaches the banks,
-  // so sampling them a cycle early gives the same enables.
+  // scrub bank and the fill mask are held by their sources until the access reaches the
+  // banks, so sampling them a cycle early gives the same enables.
   logic [Lanes-1:0] fill_mask;  // banks from the first empty one up
+  logic [Lanes-1:0] s1_read_mask;
 
   assign fill_mask = ~((Lanes'(1) << load_wr_fill_bank) - Lanes'(1));
+
+  // A scrub read takes the full mask once its slot is not valid, because the scrubber then
+  // clears its floor and reported banks even with the read in flight.
+  assign s1_read_mask = slot_valid[scrub_slot] ? scrub_read_mask : '1;
 
   for (genvar b = 0; b < Lanes; b++) begin : g_ctrl
     always_comb begin
       case (s1_tag.op)
         OpScrubWrite: s1_bank_ctrl[b].enable = scrub_bank == lane_t'(b);
-        OpScrubRead:  s1_bank_ctrl[b].enable = scrub_read_mask[b];
+        OpScrubRead:  s1_bank_ctrl[b].enable = s1_read_mask[b];
         OpFillWrite:  s1_bank_ctrl[b].enable = fill_mask[b];
         default:      s1_bank_ctrl[b].enable = 1'b1;
       endcase

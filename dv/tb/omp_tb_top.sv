@@ -120,6 +120,7 @@ module omp_tb_top
     `include "omp_tb_sweep.svh"
     `include "omp_tb_scrubtests.svh"
     `include "omp_tb_loadgaps.svh"
+    `include "omp_tb_relgaps.svh"
 `endif
   endclass
 
@@ -227,6 +228,8 @@ module omp_tb_top
       "load_while_scrubbing": env.test_load_while_scrubbing();
       "load_abort_drain": env.test_load_abort_drain();
       "load_status_after_start": env.test_load_status_after_start();
+      "scrub_multi_fatal": env.test_scrub_multi_fatal();
+      "watchdog_b2b_target": env.test_watchdog_b2b_target();
       default: fail($sformatf("unknown test %s", test));
     endcase
 `endif

@@ -146,7 +146,8 @@ Review of the orthogonalizer slices
 
 The residual and working column moved into one slice per lane, and the
 residual is now renormalized one fold a cycle. These cases were worked
-through before the change.
+through with the change itself. The change has not had a review
+independent of its writing.
 
 ====  ==============================================  ========  ==========================================  ==========================================
 row   failing case                                    severity  fix                                         covering test or run

@@ -113,14 +113,14 @@ module omp_tb_top
     `include "omp_tb_targets.svh"
     `include "omp_tb_dict.svh"
     `include "omp_tb_errors.svh"
-    `include "omp_tb_mutkill.svh"
+    `include "omp_tb_pilotaddr.svh"
     `include "omp_tb_covtests.svh"
     `include "omp_tb_fuzz.svh"
     `include "omp_tb_bursts.svh"
     `include "omp_tb_sweep.svh"
     `include "omp_tb_scrubtests.svh"
-    `include "omp_tb_loadgaps.svh"
-    `include "omp_tb_relgaps.svh"
+    `include "omp_tb_loadabort.svh"
+    `include "omp_tb_scrubwatch.svh"
 `endif
   endclass
 

@@ -355,9 +355,10 @@ Broadcast row
 The broadcast row is selected in two levels. Each slice drives the entry
 of the row's fold on ``row_o``, and ``omp_orth_lanes`` selects the lane
 (LANES:1, 36 bits), rounds it to rb and registers it, two cycles ahead of
-the op. The select is not pipelined further. Its timing is not known yet,
-because it lies outside the slice and the synthesis of the whole block
-has not finished (see the known issues of the README).
+the op. The select is not pipelined further. It is timed only in the
+block run of ``make synth``, whose report lists the three worst paths,
+and those lie on the renormalization shift's broadcast, so the select's
+own slack before placement is not shown.
 
 LS unit operations
 ------------------

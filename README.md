@@ -47,21 +47,24 @@ memory traffic on one 128-bit AXI4 manager port.
 - 256-entry submission and completion rings, descriptor checks, completion
   sequence numbers, error log and counters, one level interrupt.
 
-## Release 1.0
+## Release status
 
-This is release 1.0 of the RTL and its testbench. Every feature above is
-in the default build and in the five other builds that the tests run
-(LANES 32 and 64, K_MAX 8 and 64, M_MAX 64), and every test of
-`make test` passes. We know of no case that corrupts a result, a
-completion or a register, and none that hangs the block: every fault that
-the tests inject is reported against the job that hit it, and the next job
-is read within the 2,000-cycle bound. The figures below each name the make
-target that measured them.
+The RTL and its testbench hold every feature above, in the default build
+and in the five other builds that the tests run (LANES 32 and 64, K_MAX 8
+and 64, M_MAX 64), and every run of `make test` passes. We know of no case
+that corrupts a result, a completion or a register, and none that hangs
+the block: every fault that the tests inject is reported against the job
+that hit it, and the next job is read within the 2,000-cycle bound. The
+figures below each name the make target that measured them.
 
-The release does not yet have the whole physical view. `make pnr` passed
-on four of the nine units, the whole block has not been synthesized, and
-`make netlist-sim` has not run on a netlist of the whole top. These items,
-and every other open item, are in the known issues with their reasons.
+Release 1.0 still waits on its physical view. `make synth` now gives the
+whole block's figures, with negative register-to-register setup slack
+before placement that is not yet fixed. `make netlist-sim` has passed its
+reset check on the 32-lane netlist of the whole top, and its smoke check
+has not run. `make pnr` has passed on four of the nine units, and the
+other five have not been laid out.
+These items, and every other open item, are in the known issues with
+their reasons.
 
 ## Documents
 
@@ -81,23 +84,27 @@ The test command is:
 make lint test coverage elab formal mutants-ci
 ```
 
-`.ci/run` installs what the flow needs (zlib1g-dev with apt, NumPy and
-softfloatpy with pip, for the user only, so an empty HOME works), runs
-these six targets one after another with `JOBS` set to the cores it is
-given, and prints the cores and the wall time of each target.
+`.ci/run` checks that the tools are on PATH (Verilator, slang, Yosys,
+SymbiYosys, eqy and their solvers), installs what the flow needs
+(zlib1g-dev with apt, NumPy and softfloatpy with pip, for the user only,
+so an empty HOME works), runs these six targets one after another with
+`JOBS` set to the cores it is given, and prints the cores and the wall
+time of each target. A plain `make test` or `make model-test` needs
+softfloatpy installed first, because the LS unit's test and the model test
+check against it.
 
 | target | reads | runs |
 |---|---|---|
 | `make lint` | `rtl/omp.f` through `dv/lint/omp_lint_top.sv`, `dv/lint/waivers.vlt`, `dv/lint/slang.f` | Verilator `--lint-only -Wall` and slang on each of the six builds |
-| `make test` | `rtl/omp.f`, `dv/tb`, `dv/model`, `dv/unit`, `dv/tests/cases`, `dv/known_failures.txt` | one testbench per build, 81 top-level runs, and the unit testbenches (correlation array on builds 0 to 2, LS unit on builds 0, 3 and 4, and the binary32 units) |
+| `make test` | `rtl/omp.f`, `dv/tb`, `dv/model`, `dv/unit`, `dv/tests/cases`, `dv/known_failures.txt` | one testbench per build, 85 top-level runs, and the unit testbenches (correlation array on builds 0 to 2, LS unit on builds 0, 3 and 4, and the binary32 units) |
 | `make coverage` | the coverage data that the default build's runs of `make test` leave beside their logs, `dv/coverage/exclusions.txt` | a merge and the report, after running any default-build run that is missing or older than its testbench |
 | `make elab` | `rtl/omp.f`, `syn/models/fake*.v` | Yosys `read_slang` of each build, flattened, then `check -assert` and a latch count, two builds at a time |
-| `make formal` | `dv/formal/*.sby` | the four SymbiYosys proofs, two at a time, 600 s each at most |
+| `make formal` | `dv/formal/*.sby` | the five SymbiYosys proofs, two at a time, 600 s each at most |
 | `make mutants-ci` | `dv/mutants/mutants.tsv`, `waivers.tsv`, `proofs.tsv`, `eqy/*.eqy` | one copy of the tree per testbench with its rows behind a selector, their runs, and the eqy proofs of M03, M15, M18 and M31 |
 
 - `make test` runs every directed test, the random test on two seeds and
-  the random fault test on two seeds on the default build, smoke and
-  random on the other five builds, and `capacity` and one random fault
+  the random fault test on two seeds on the default build (73 runs), smoke
+  and random on the other five builds, and `capacity` and one random fault
   seed on the 32-lane build. Every test checks each job against the model
   bit for bit, including its Q columns and the orthonormality bound, and a
   bank monitor fails any read of a dictionary word that no load has
@@ -129,24 +136,33 @@ given, and prints the cores and the wall time of each target.
   boxes, which are the same source on both sides, and proves their inputs
   equal. Row M23 left the table because its line went with the whole-slot
   fill, and M31 was drawn in its place. Row M21 left it because its line
-  went with the lane squarers, and M32 was drawn in its place.
+  went with the lane squarers, and M32 was drawn in its place. Rows whose
+  lines moved follow them, with the old and new text unchanged.
 
 Outside CI:
 
 - `make fuzz-seeds` runs the random fault test and the random test of
-  every build on 32 seeds (`FUZZ_SEEDS`, `FUZZ_FIRST_SEED`) and prints seeds
-  run, jobs checked and failures per build.
+  every build on 32 seeds (`FUZZ_SEEDS`, `FUZZ_FIRST_SEED`, `FUZZ_BUILDS`)
+  and prints seeds run, jobs checked, failures and the longest run per
+  build. It compiles plain optimized testbenches of its own in
+  `build/tb_fuzz`, and counts a run that passes its wall-clock limit as
+  failed.
 - `make support` runs the 2,000-job support set on the RTL, `make crossing`
   the LS crossing sweep, `make load-beside-jobs` a load beside 64 target
   jobs, `make study` the numerics study on the model, and `make model-test`
   checks the C++ model against SoftFloat, the NumPy OMP of
-  `dv/scripts/omp_reference.py` and the committed case files.
-- `make synth` synthesizes and times the default build, and
-  `make -C syn synth-unit UNIT=<module> BUILD=<n>` one module.
+  `dv/scripts/omp_reference.py` and the committed case files. The first
+  three take `COV_FLAGS= TB_DIR=build/tb_plain` to run on a plain build.
+- `make synth` synthesizes and times the default build,
+  `make -C syn synth-linked BUILD=1` writes the 32-lane netlist of the whole
+  top, and `make -C syn synth-unit UNIT=<module> BUILD=<n>` synthesizes one
+  module.
 - `make -C syn pnr UNIT=<module> BUILD=<n>` lays out one unit with the stock
   OpenROAD flow and checks the flow's reports (`syn/pnr_check.py`), and
-  `make -C syn pnr` runs the unit list of `syn/Makefile`.
+  `make pnr` runs the unit list of `syn/Makefile`.
 - `make netlist-sim` runs the netlist checks described below.
+- The flow runs from `FLOW_HOME` (`/opt/orfs/flow` unless set), with
+  OpenROAD, OpenSTA (`sta`), Yosys and Icarus on PATH.
 - The case files of `dv/tests/cases/fp32` and `dv/tests/cases/ls` are
   written by `dv/unit/ls/gen_fp32_vectors.py`, and the `.dict` and `.jobs`
   files by the scripts of `dv/scripts` that each one names on its first
@@ -165,27 +181,26 @@ requirements' figures.
 | the same, 16-job subset in CI | 16 of 16 | at least 98 % | `make test` (`support`, build 0) |
 | LS crossing point, off-grid delay channels, M=64 N=256, 6 paths, K=16, on the RTL | 35.66 dB, double precision 35.66 dB | within 1 dB | `make crossing` |
 | LS crossing point, M=128 N=512, on the reference model | 38.47 dB, double precision 38.47 dB | within 1 dB | `make study` |
-| worst Q orthonormality error, near-parallel stress columns at the reset pivot threshold, on the model | 1.21e-3 | 2^-9 (1.95e-3), from `doc/numerics.rst` | `make study` |
+| worst Q orthonormality error, near-parallel stress columns at the reset pivot threshold, on the model | 1.23e-3 | 2^-9 (1.95e-3), from `doc/numerics.rst` | `make study` |
 | next job read after the last response of a failed job, worst case | 27 cycles | at most 2,000 | `make test` (`axi_error_matrix`) |
 | next descriptor read after an abort while a load streams | 43 cycles | at most 2,000 | `make test` (`abort_during_load`) |
 | next job read after an AXI error inside a burst, worst case | 37 cycles | at most 2,000 | `make test` (`burst_pilot_errors`, `burst_load_errors`, `burst_write_errors`) |
-| 128 x 512 load from start to LOAD_DONE beside 64 back-to-back target jobs | 44,715 cycles, the jobs at 11,396 cycles per job | none | `make load-beside-jobs` |
-| watchdog limit 12.5 % above one job's own run, 64 back-to-back jobs | no expiry | no expiry | `make test` (`watchdog_b2b`) |
-| line coverage of `rtl/`, default build | 98.5 % (3,304 of 3,353) | at least 90 % | `make coverage` |
-| branch coverage of `rtl/`, default build | 97.1 % (1,358 of 1,399) | at least 90 % | `make coverage` |
-| cover bins of the test plan | 89 of 89 hit | every bin | `make coverage` |
-| SymbiYosys proofs | 4 of 4 pass (SECDED exhaustive, completer unbounded, ring fetch to depth 24, DMA read side to depth 14) | every proof passes | `make formal` |
+| 128 x 512 load from start to LOAD_DONE beside 64 back-to-back target jobs | 45,819 cycles, the jobs at 11,444 cycles per job | none | `make load-beside-jobs` |
+| watchdog limit 12.5 % above one job's own run, 64 back-to-back jobs of M=64 N=256 K=8, and of M=128 N=512 K=16 | no expiry in either | no expiry | `make test` (`watchdog_b2b`, `watchdog_b2b_target`) |
+| line coverage of `rtl/`, default build | 98.6 % (3,341 of 3,388) | at least 90 % | `make coverage` |
+| branch coverage of `rtl/`, default build | 97.2 % (1,374 of 1,413) | at least 90 % | `make coverage` |
+| cover bins of the test plan | 90 of 90 hit | every bin | `make coverage` |
+| SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 24, DMA read side to depth 14) | every proof passes | `make formal` |
 | mutants | 30 rows: 24 killed, 4 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
-| random fault test and random test, seeds run | 29 runs: builds 0 to 2 on seeds 1 to 4 or 5, builds 3 and 4 on seed 1; 956 jobs checked; 2 failed (see known issues) | 32 seeds on every build | `make fuzz-seeds` |
+| random fault test and random test, 32 seeds each on every build | 384 runs on this release's RTL, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
 
 The RTL matched the reference model bit for bit (support, stop reason,
 counts, energy, every coefficient and every Q column) in every job that
-`make test` ran. The cycle figure rose from 11,397 to 11,445 cycles a job
-when the lanes took over the correlation square: the last pass of each
-search now waits three cycles for its SQUARE, 48 cycles a job at K=16.
-The load-beside-jobs, 2,000-job support and crossing figures were measured
-before that change and have not been rerun, and the seed runs of
-`make fuzz-seeds` before the scrubber change.
+`make test` ran. The per-lane orthogonalizer slices left the cycle figure
+at 11,445 cycles a job, because the residual is renormalized one fold a
+cycle in the order in which the search reads it. The support, crossing and
+load-beside-jobs figures were measured on this release's RTL with a plain
+default build, and the study runs on the model alone.
 
 The coverage figures come from the two-core CI run below. Eleven rules of
 `dv/coverage/exclusions.txt` take out 20 points, each with its reason
@@ -196,34 +211,51 @@ feeds assertions). The missed lines and branches are listed in
 
 ## Synthesis
 
-`make synth` synthesizes the default build (LANES=128, K_MAX=32, M_MAX=256,
-N_MAX=1,024) with the stock OpenROAD flow on ASAP7 at 400 MHz and times it
-before placement at the slow (WC) and fast (BC) corners. With the hierarchy
-kept, the flow's SystemVerilog front end turns every instance into a module
-of its own, so 128 lanes would be mapped one by one. We therefore
-synthesize `omp_lane` and `omp_orth_lanes` once each and time them alone
-against the unit delays of `syn/constraint.sdc`, and OpenSTA's
-`write_timing_model` extracts a Liberty model of each per corner. The rest
-of the block is synthesized with both as black boxes, and OpenSTA times it
-with the models in their place. The models leave out the paths inside a
-lane or inside `omp_orth_lanes`, which are timed only in that module's own
-run, and do not follow changes of slew or load as the linked netlist would.
-We did not time the linked netlist (about 2.3 million cells), because 64
-lanes already took 4.0 GB in OpenSTA. Only data pins are timed: the
-synchronized reset is one unbuffered net before placement, so no reset
-path is reported.
+`make synth` synthesizes the default build (LANES=128, K_MAX=32,
+M_MAX=256, N_MAX=1,024) with the stock OpenROAD flow on ASAP7 at 400 MHz
+and times it before placement at the slow (WC) and fast (BC) corners. The
+two modules that repeat once per lane, `omp_lane` and `omp_orth_slice`,
+are synthesized once each and timed alone against the unit delays of
+`syn/constraint.sdc`, and OpenSTA's `write_timing_model` extracts a
+Liberty model of each per corner. The rest of the block, the shell, is
+synthesized with both as black boxes and timed in OpenSTA with the models
+in their place. Every instance of a repeated module must take the build's
+`Cfg` or no parameter, and `syn/netlist.py` checks this on the shell's
+black boxes before the run goes on.
 
-Each repeated module's own run gives its figures before placement
-(`make synth`, or `make -C syn synth-repeated-omp_lane` for the lane alone):
+The report gives the whole block's cells, area and macros as the shell's
+own figures plus each repeated module's figures times its instances, the
+worst setup slack at WC and hold slack at BC for register-to-register,
+input-to-register and register-to-output paths, and the worst paths. A
+path inside a repeated module is timed only in that module's own run, so
+the block's register-to-register slack is the worst of the block run and
+those runs. The models do not follow changes of slew or load as a linked
+netlist would. Only data pins are timed, because the synchronized reset is
+one unbuffered net before placement, and no net is buffered before
+placement. A missing report section fails the target.
 
-| module | cells | area | worst setup slack, WC (reg-to-reg / in-to-reg / reg-to-out) | worst hold slack, BC (same order) |
-|---|---|---|---|---|
-| `omp_lane` | 12,889 | 1,520.3 um^2 | +803.7 / +1,925.6 / +863.8 ps | +30.8 / +10.0 / +18.5 ps |
+| module | cells | area | worst setup slack, WC (reg-to-reg / in-to-reg / reg-to-out) | worst hold slack, BC (same order) | make target |
+|---|---|---|---|---|---|
+| `omp_lane` | 12,889 | 1,520.3 um^2 | +803.7 / +1,925.6 / +863.8 ps | +30.8 / +10.0 / +18.5 ps | `make -C syn synth-repeated-omp_lane` |
+| `omp_orth_slice` | 7,381 | 827.1 um^2 | +1,465.3 / +932.2 / +1,803.6 ps | +49.0 / +23.2 / +23.2 ps | `make -C syn synth-repeated-omp_orth_slice` |
+| whole block: shell, 128 lanes, 128 slices | 3,112,812 | 369,633.2 um^2 of standard cells, 465,080.7 um^2 in 161 macros | -1,898.4 / +665.0 / +1,201.1 ps | -2.3 / +20.7 / +18.5 ps | `make synth` |
 
-The lane's worst path runs from its operand register through the complex
-product to its product flop. The lane had 17,313 cells (2,039.5 um^2)
-before it took over the correlation square from two squarers of its own.
-The whole block has no figures yet (see the known issues).
+The shell holds 518,252 cells (69,166.0 um^2) and the 161 macros: the
+128 dictionary banks (`fakeram7_2048x39`), 21 of `fakeram7_64x256`, 9 of
+`fakeram7_256x32` and 3 of `fakeregfile_128x64`. `make synth` took 32
+minutes on a shared 8-core machine, in at most 2.8 GB.
+
+The block does not meet timing before placement. Its worst
+register-to-register path at WC, -1,898.4 ps on 661 failing endpoints,
+runs from the renormalization shift register (`k_o` of `omp_orth_stop`)
+to the `k_i` pins of all 128 slices, one net with no buffer. The first run
+on the slices failed the same way (-1,967.5 ps on 789 endpoints) on the
+dictionary store's op register, which drove the write enable of all 128
+bank macros. The store now registers its enable, write enable and
+write-data selects once per bank beside the bank address, and that path is
+gone. The hold slack of -2.3 ps at BC lies on 1,280 paths from those
+per-bank address registers straight into the macros' address pins, which
+is left to the layout's hold repair. Both are in the known issues.
 
 ## Layout
 
@@ -241,7 +273,8 @@ structure. The adder tree, the orthogonalizer and the dictionary store run
 at LANES=32 (build 1), and the LS unit at K_MAX=8 (build 3). The
 dictionary store keeps its 128 bank macros at every lane count. The job
 manager, DMA, lane, argmax tree (32,801 cells) and sequencer run at the
-default build.
+default build. The argmax tree's 4,782 pins do not fit the edge of a die
+at 40 % utilization, so `syn/config.mk` draws its die at 28 %.
 
 | unit | build | cells | area | macros | utilization | worst setup slack, WC | worst hold slack, BC | DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -249,18 +282,23 @@ default build.
 | `omp_lane` | 0 | 13,251 | 1,525.1 um^2 | 0 | 40.2 % | +383.8 ps | at least +9.1 ps | 0 | `make -C syn pnr UNIT=omp_lane BUILD=0` |
 | `omp_adder_tree` | 1 | 17,486 | 2,235.1 um^2 | 0 | 44.9 % | +1,141.2 ps | at least +7.4 ps | 0 | `make -C syn pnr UNIT=omp_adder_tree BUILD=1` |
 | `omp_argmax_tree` | 1 | 10,085 | 1,119.0 um^2 | 0 | 44.2 % | +1,033.3 ps | +12.8 ps | 0 | `make -C syn pnr UNIT=omp_argmax_tree BUILD=1` |
+| `omp_argmax_tree` | 0 | not laid out | - | 0 | - | - | - | - | `make -C syn pnr UNIT=omp_argmax_tree BUILD=0` |
 | `omp_job_mgr` | 0 | 33,941 after global routing | - | 0 | 43.3 % | +270.7 ps after global routing | +7.5 ps after global routing | not routed | `make -C syn pnr UNIT=omp_job_mgr BUILD=0` |
 | `omp_seq` | 0 | 27,927 after global routing | - | 0 | 42.3 % | +382.2 ps after global routing | +0.0 ps after global routing | not routed | `make -C syn pnr UNIT=omp_seq BUILD=0` |
-| `omp_orth` | 1 | not synthesized | - | - | - | - | - | - | `make -C syn pnr UNIT=omp_orth BUILD=1` |
-| `omp_dict_store` | 1 | 64,270 at synthesis | - | 128 | - | - | - | not laid out | `make -C syn pnr UNIT=omp_dict_store BUILD=1` |
+| `omp_orth` | 1 | not laid out | - | - | - | - | - | - | `make -C syn pnr UNIT=omp_orth BUILD=1` |
+| `omp_dict_store` | 1 | not laid out | - | 128 | - | - | - | - | `make -C syn pnr UNIT=omp_dict_store BUILD=1` |
 | `omp_ls` | 3 | 54,887 at synthesis | - | 0 | - | - | - | not laid out | `make -C syn pnr UNIT=omp_ls BUILD=3` |
 
 The flow's finish report gives the worst path of each path group over
 both corners. Where a unit's worst hold path lies at WC, its BC hold slack
-is only known to be at least that figure. The sequencer's +0.0 ps hold
-path is a wire from one port to another (`orth_stat_i` to `qstore_ecc_o`),
-whose two port delays share one reference. The argmax tree is laid out
-only at LANES=32 so far.
+is only known to be at least that figure. The job manager and sequencer
+figures after global routing come from runs on the RTL before the
+completer's unused waits went, and the sequencer's +0.0 ps hold path is a
+wire from one port to another (`orth_stat_i` to `qstore_ecc_o`), whose two
+port delays share one reference. The dictionary store's own synthesis at
+LANES=32 (`make -C syn synth-unit UNIT=omp_dict_store BUILD=1`) gives
++1,357.7 ps register-to-register at WC with the per-bank controls,
+against -3,430.3 ps before them.
 
 ## Netlist simulation
 
@@ -268,10 +306,9 @@ only at LANES=32 so far.
 of the 32-lane build (build 1, the smallest datapath that the
 specification lists). The netlist is the whole top if
 `make -C syn synth-unit UNIT=omp_top BUILD=1` wrote one, and otherwise the
-shell of `make synth` linked with the `omp_lane` and `omp_orth_lanes`
-netlists, written by
-`make -C syn synth-shell synth-repeated-omp_lane synth-repeated-omp_orth_lanes BUILD=1`.
-A missing netlist fails the target.
+shell linked with the `omp_lane` and `omp_orth_slice` netlists by
+`make -C syn synth-linked BUILD=1`, which fails on a module defined twice
+or never defined. A missing netlist fails the target.
 
 | check | simulator | passes when |
 |---|---|---|
@@ -279,64 +316,65 @@ A missing netlist fails the target.
 | `netlist-smoke` | Verilator, the `dv/tb` testbench built with `OMP_NETLIST` | the smoke job, its dictionary loaded through the DMA, matches the reference model as in RTL simulation |
 
 For Verilator, Yosys gives each cell its Liberty function from the RVT
-libraries and flattens the netlist, keeping `omp_lane` as one module. The
-`OMP_NETLIST` build leaves out the bank monitor, the fault injection and
-the Q capture, which reach into the design by hierarchical names. Neither
-check has run on a build-1 netlist yet (see the known issues). Both were
-run on stand-ins: the reset check on the DMA's netlist behind an adapter
-(464 checks passed, and 50 failed with `irq_o` forced to X), and the smoke
-build on the RTL placed behind the netlist shell (84 checks passed).
+libraries and flattens the netlist, keeping `omp_lane` and
+`omp_orth_slice` as one module each, so that Verilator compiles each once
+for all its instances. The `OMP_NETLIST` build leaves out the bank
+monitor, the fault injection and the Q capture, which reach into the
+design by hierarchical names.
+
+`netlist-reset` passed on the 32-lane linked netlist of the whole top:
+1,664 checks, 265 s with the Icarus compile, in at most 10.3 GB.
+`make -C syn synth-linked BUILD=1` took 17 minutes in at most 0.9 GB.
+`netlist-smoke` has not run: Yosys flattened the netlist to 81 MB of
+Verilog in about 4 minutes at 6.8 GB, and Verilator was still reading it
+after 21 minutes at 13 GB when it was stopped to keep memory for other
+work (see the known issues).
 
 ## CI time
 
 Each figure is the wall time of one run of `.ci/run` on a clean clone
 with an empty HOME, as `.ci/run` prints it.
 
-| target | 2 cores (`taskset -c 0,1`) | 8 cores |
-|---|---|---|
-| `make lint` | 157 s | 54 s |
-| `make test` | 2,948 s | 841 s |
-| `make coverage` | 3 s | 3 s |
-| `make elab` | 176 s | 180 s |
-| `make formal` | 37 s | 37 s |
-| `make mutants-ci` | 874 s | 268 s |
-| all | 4,195 s (70 minutes) | 1,383 s (23 minutes) |
+| target | 2 cores (`taskset -c 0,1`) |
+|---|---|
+| `make lint` | 102 s |
+| `make test` | 2,631 s |
+| `make coverage` | 2 s |
+| `make elab` | 99 s |
+| `make formal` | 37 s |
+| `make mutants-ci` | 622 s |
+| all | 3,493 s (58 minutes) |
 
-The two-core run was pinned with `taskset -c 0,1`, under which `nproc`
-gives 2, while layout and synthesis runs and other builds used the other
-six cores. It fits the 120-minute limit with 50 minutes to spare. The
-8-core run had the machine to itself and meets the half-hour aim. The
-two-core run was made on commit 83975f9 and the 8-core run on c734678,
-which adds the netlist build's guards in the testbench, a header line in
-the LS unit's case files and make targets outside CI, so both ran the
-same checks.
+The run was pinned with `taskset -c 0,1`, under which `nproc` gives 2,
+while the random seed campaign, the support, crossing and load-beside-jobs
+runs and, for its first 20 minutes, a netlist compile used the other six
+cores. It fits the 120-minute limit with an hour to spare. We did not time
+an 8-core run of this tree. An earlier tree with four fewer tests took
+1,383 s (23 minutes) on 8 cores.
 
 Most of the time goes to compiling the testbenches: the default build's
 C++ takes about 14 CPU-minutes and the correlation array's unit testbench
-about 7 per build. The instrumented default build costs 1.7 times the
-simulator time of a plain one over its 69 runs, and `cycle_target` is the
-longest run (385 s on two cores). In `make mutants-ci` the copies' builds
-take most of the time, and the four eqy proofs take under ten minutes
-on two cores.
+about 7 per build. `watchdog_b2b_target` and `cycle_target` are the
+longest runs, and in `make mutants-ci` the copies' builds take most of the
+time.
 
 ## Known issues
 
-- `make synth` has not finished on the default build in two attempts. In the first, Yosys took `omp_orth_lanes` past 8 GB and the kernel stopped it. After an RTL change that keeps each fold select inside one lane's own registers, the second attempt synthesized the rest of the block with both repeated modules as black boxes, but `omp_orth_lanes` was still in ABC after 60 minutes when the run was stopped. At 32 lanes `omp_orth_lanes` took 22 minutes in Yosys and was still in ABC after a further 89 minutes, and the whole top at build 1 was stopped by the kernel at 6.55 GB when the machine ran out of memory. The block's cell count, area, macro count and worst slacks are therefore not known. The lane's own figures above are the best whole-module figures.
-- `make netlist-sim` is written but has not run on a netlist of the top, because no build-1 netlist exists (previous item). Its two checks ran only on stand-ins (the DMA's netlist, and the RTL behind the netlist shell), and the compile and run time of the full build-1 netlist in Verilator and Icarus are not known. The netlist smoke run compares no Q columns and runs no bank monitor, because a netlist keeps no hierarchical names.
-- `make pnr` passed on four of the nine units (DMA, lane, and the 32-lane adder and argmax trees). The job manager (second attempt) and the sequencer (first) were stopped in their first detailed-routing iteration to free the machine for the CI timing, with positive setup and hold slack after global routing (table above). The orthogonalizer's 32-lane synthesis was stopped after 39 minutes at 4.6 GB to keep memory for the layouts, so its size is not known. The dictionary store (64,270 cells and 128 macros at LANES=32, with -3,407.8 ps at WC before placement from the bank address fan-out that placement buffers) and the LS unit (54,887 cells at K_MAX=8, past 40,000 at every build) were not laid out, because their routers need more memory than the machine had free beside the other work. The argmax tree is laid out at 32 lanes only.
-- The random fault test was run on 29 of the 192 seed runs that `make fuzz-seeds` asks for, before the scrubber change, because compiles and runs were slow on the shared machine. Build 3 seed 1 (an unoptimized 128-lane build) hit the 1,200 s wall-clock limit there. Build 1 seed 4 tripped the orthogonalizer assertion `a_prod_with_write_back`, because a kill let the orthogonalizer write back a product of a squashed lane op. That fault is fixed, the seed passes, and `abort_sweep` in `make test` fails on the design without the fix and passes with it.
-- A scrub read that returns double-bit words in several banks of one row counts once in CNT_ECC_FATAL and logs one SCRUBBER entry naming the lowest bank, as `doc/interface.rst` states, but no test plants two double-bit words in one row. `scrub_rows` plants one per row beside corrected banks.
+- `make synth` of the default build has negative register-to-register setup slack at WC before placement after two runs on the design with the orthogonalizer slices. The second run gives -1,898.4 ps on 661 endpoints, all on the broadcast of the renormalization shift (`k_o` of `omp_orth_stop`) to the `k_i` pins of the 128 slices, a net with no buffer because nothing is buffered before placement. The first run gave -1,967.5 ps on 789 endpoints on the dictionary store's op register, which drove every bank macro, and the store now registers its controls once per bank. Whether placement's buffering closes the shift's broadcast, or it needs a register per group of slices, is not known, because the orthogonalizer has not been laid out. The report lists only the three worst paths, so the other broadcasts to the slices are known to fail only as far as the endpoint count shows.
+- The block's hold slack before placement is -2.3 ps at BC on 1,280 paths, from the per-bank address registers straight into the bank macros' address pins. The layout's hold repair is expected to fix these, but the dictionary store has not been laid out at any build.
+- `make pnr` passed on four of the nine units (DMA, lane, and the 32-lane adder and argmax trees). The job manager and the sequencer were stopped in their first detailed-routing iteration in earlier runs to free the machine, with positive setup and hold slack after global routing, and on the RTL before the completer's unused waits were removed. The argmax tree at the default build was tried twice: the first run stopped at pin placement, because its 4,782 pins did not fit the edge of a die at 40 % utilization (the die is now drawn at 28 %), and the second was stopped by hand after 11 minutes to free the machine for `make synth`. The orthogonalizer with its slices, the dictionary store with its per-bank controls (128 macros) and the LS unit (54,887 cells at K_MAX=8) have not been laid out.
+- `make netlist-sim` is half run. Its reset check passed on the 32-lane netlist of the whole top, but its smoke check has not run, because Verilator was still reading the flattened netlist (81 MB) after 21 minutes at 13 GB when it was stopped to keep memory for the CI timing beside it. Its compile time and memory on this netlist are therefore not known. The netlist smoke run, when it runs, compares no Q columns and runs no bank monitor, because a netlist keeps no hierarchical names.
 - With the scrubber running, the random fault test bounds CNT_ECC_CORRECTED only for a single-bit dictionary fault, because a scrubber read counts through its write-back and the bank ports do not tell scrubber reads from job reads. CNT_ECC_FATAL is checked exactly.
-- Verilator 5.052 never counts an arm of an if inside a function that ends in a return (seen on a small case), so 26 lines and 18 branches, mostly saturation in rounding functions, show as missed in `make coverage` even where they run. They are left in the figures, not excluded.
-- Three branches look unreachable by reasoning but are not proved so and not removed: the else arms of the completion entry's request and data waits in `omp_completer.sv` (the entry never waits there) and the stop on a rising energy in `omp_seq.sv` (a guard behind the invariant that the residual energy never rises).
-- No test aborts a dictionary load while it drains after a read error. `doc/interface.rst` gives ABORTED precedence, and the branch of `omp_dict_loader.sv` that takes it is not reached in `make coverage`.
-- `watchdog_b2b` checks the 12.5 % watchdog margin on 64 back-to-back jobs of M=64, N=256, K=8, not on the target shape M=128, N=512, K=16.
-- No test reads LOAD_STATUS or the slot state registers in the APB transfer right after a START. `load_refused` reads them 8 cycles later.
+- The dictionary store's per-bank scrub read mask repeats a rule of the scrubber: the full mask is taken when the scrubbed slot stops being valid while its read is in flight, because the scrubber then clears its floor and its reported banks. If the scrubber changes that rule, the assertion `a_bank_ctrl_matches_shared` fails until the store follows.
+- Verilator 5.052 never counts an arm of an if inside a function that ends in a return (seen on a small case), so lines and branches of that kind, mostly saturation in rounding functions, show as missed in `make coverage` even where they run. They are left in the figures, not excluded.
+- The completer's waits on the result request, the entry request and the entry beat were removed on the strength of the `dma_wr` proof, which closes only for requests of up to 8 beats (at 33 beats, the longest result write, the induction had not finished after six minutes). Longer result writes and the 64-beat burst split are checked by the write side's assertions in simulation only.
 - `make formal` proves the ring fetch only to 24 cycles and the DMA read side only to 14 (the depths and why are in `doc/microarchitecture.rst`). Interleavings with two accepted jobs in the ring fetch, a full load buffer and loads of more than two bursts are checked in simulation only, and the load buffer's data is not proved because the proof treats its RAM macro as a black box. The cover steps that set the depths come from cover runs outside `make formal` and are not rechecked when the RTL changes.
 - M04 is shown unobservable only to 24 cycles, by the ring fetch proof, and beyond that rests on the assertion `a_done_after_pilots_freed` in simulation. M10 is waived as equivalent by reasoning only (`dv/mutants/waivers.tsv`). M03, M15, M18 and M31 are proved equivalent by eqy (`dv/mutants/proofs.tsv`).
+- `doc/interface.rst` does not say when IRQ_STATUS.LOAD_DONE and STATUS.LOAD_BUSY settle after a START refused with BAD_SHAPE, nor what SLOTn_SHAPE and SLOTn_DICT_ID read for a slot that is not VALID, nor whether the slot named in LOAD_STATUS counts a refused START. `load_status_after_start` checks LOAD_DONE 20 cycles after such a START, leaves the slot shape and ID unchecked there, and expects the refused START's slot, as the earlier tests do.
 - The slot-ownership property is proved in the form the specification allows: no job offered or running uses a slot that a load has begun to write. A slot that a job uses still moves to LOADING at a load start, as `doc/interface.rst` requires.
 - read_slang ties an undriven variable to x, so the `check -assert` of `make elab` cannot report one. Verilator's UNDRIVEN lint in `make lint` does.
 - A job's result write starts only after the previous job's completion entry has its B response, so the writes of consecutive jobs never overlap on AXI, which `doc/interface.rst` allows. A slow completion response therefore delays the next result, and an error response to a completion write can never arrive while the next job's result is being written.
-- Top-level directed tests run on one seed each. Smoke and random passed on simulator seeds 1 to 4 of every build in one earlier run outside CI, before the latest RTL changes.
+- Top-level directed tests run on one seed each in `make test`.
+- The per-lane orthogonalizer slices and the lanes' own correlation square changed the architecture without a review independent of their writing. `doc/design_review.rst` lists the cases worked through for the slices, and none for the lane square.
 - The cycle figure moved from 11,394 to 11,397 cycles a job with earlier RTL changes, and the three cycles have not been traced to a change.
 - `omp_seq_fsm.sv` and `omp_ring_fetch.sv` are a little over 600 lines in all, with under 600 lines of logic each.

@@ -207,6 +207,12 @@ endtask
 
 // TEST END
 task finish_test();
+`ifndef OMP_NETLIST
+  if (port_monitor_on) begin
+    check_descriptor_reads("end of test");
+    $display("AXI port monitor: at most %0d write bursts outstanding", most_writes_open);
+  end
+`endif
   $display("AXI: %0d reads, %0d writes, at most %0d reads outstanding", u_mem.reads_issued,
            u_mem.writes_issued, u_mem.most_reads_outstanding);
   $display("APB: %0d transfers, %0d back to back", u_apb.transfers, u_apb.back_to_back);

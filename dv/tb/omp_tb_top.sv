@@ -150,6 +150,9 @@ module omp_tb_top
     omp_model_reset();
     env = new;
     env.reset_dut(8);
+`ifndef OMP_NETLIST
+    env.port_monitor();
+`endif
 
     // Only the reset test starts an access in the first cycle after the release.
     env.wait_cycles(4);

@@ -26,10 +26,12 @@ SEED_RUNS += fuzz-seed1 fuzz-seed2
 SEED ?= 1
 JOBS ?= 8
 RUN_TIMEOUT ?= 1200
-# The default build runs the long tests, so it gets the optimizer and most compile jobs.
-# The other builds run a few short tests, where a cheap compile wins.
+# The default build runs the long tests, so it gets the optimizer and most compile jobs. The
+# 64-atom build gets the optimizer too, because its long result writes ran five times slower
+# without it. The other builds run short tests, where a cheap compile wins.
 TB_OPT ?= -O1
 TB_OPT_SHORT ?= -O0
+OPT_BUILDS := $(DEFAULT_BUILD) 4
 SHORT_COMPILE_JOBS ?= 2
 
 RTL_F ?= rtl/omp.f
@@ -54,9 +56,32 @@ VERILATOR_TB := verilator --binary --timing --assert -O2 --x-assign unique --x-i
 	--top-module omp_tb_top -Idv/tb -LDFLAGS -lz
 
 TB_BINS := $(foreach b,$(BUILDS),$(TB_DIR)/build$(b)/Vomp_tb_top)
+
+# RULE TESTS AND PROBES
+# Directed tests of the rules a host relies on, written from the interface note alone:
+# registers, loads, the error log, the interrupt and the scrubber (HOST_RULE_TESTS), and jobs,
+# rings, DMA and AXI (JOB_RULE_TESTS). Beside them on the 32-lane build run the resets and
+# aborts inside a renormalization sweep, the lane-square and renormalization cases, and the
+# probes of the known issues. The long result writes run on the 64-atom build, because only
+# its results reach the 64-beat burst split.
+HOST_RULE_TESTS := reg_decode reg_pointers errlog_full errlog_lost_saturation irq_timing \
+	irq_w1c_race load_end_races load_shadow scrub_rate ecc_count_coincide errlog_mixed \
+	load_high_source load_busy_slot_fail reset_registers errlog_pop_race irq_w1c_sources \
+	axi_error_count
+JOB_RULE_TESTS := dead_entries watchdog_result_write completion_b_held write_pileup consumed_limit \
+	desc_widths abort_early enable_toggle doorbell_repeat irq_host kill_races completion_irq_timing \
+	abort_dead watchdog_limit_change ring_limits head_timing write_fault_pairs end_races \
+	high_addresses reset_states descriptor_kills transfer_sizes doorbell_sweep
+SWEEP_TESTS := reset_in_sweep abort_in_sweep
+LANE_TESTS := kill_at_finish lane_square wide_column renorm_edges
+PROBE_TESTS := load_stream_trickle slow_completion_watchdog scrub_count_beside_jobs full_scale_search
+K64_TESTS := result_write_splits
+
 ALL_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 	$(foreach b,$(filter-out $(DEFAULT_BUILD),$(BUILDS)),$(foreach t,$(SHORT_TESTS),run-$(b)-$(t))) \
-	$(foreach t,$(LANES32_TESTS),run-1-$(t))
+	$(foreach t,$(LANES32_TESTS),run-1-$(t)) \
+	$(foreach t,$(HOST_RULE_TESTS) $(JOB_RULE_TESTS) $(SWEEP_TESTS) $(LANE_TESTS) $(PROBE_TESTS),run-1-$(t)) \
+	$(foreach t,$(K64_TESTS),run-4-$(t))
 # RUN ORDER
 # make -j starts runs in list order, so the longest go first and the last job does not
 # start late. The order follows the wall times that each run leaves in <test>.time; runs
@@ -115,10 +140,10 @@ test:
 	@$(MAKE) --no-print-directory -j$(JOBS) -k test-runs unit-tests; \
 	  $(MAKE) --no-print-directory test-summary
 
-# The default build's run-once code is compiled without the optimizer. With coverage on it
-# holds one function of about 40,000 coverage inserts, and gcc -O1 had not finished it after
-# 50 minutes. -CFLAGS would reach that code too, so the levels go in through Verilator's
-# makefile.
+# The run-once code of an optimized build is compiled without the optimizer. With coverage on
+# the default build's holds one function of about 40,000 coverage inserts, and gcc -O1 had not
+# finished it after 50 minutes. -CFLAGS would reach that code too, so the levels go in through
+# Verilator's makefile.
 TB_OPT_DEFAULT = -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0"
 
 tb-bins: $(TB_BINS)
@@ -127,7 +152,8 @@ $(TB_DIR)/build%/Vomp_tb_top: $(RTL_SRCS) $(RTL_F) $(TB_SRCS) $(TB_INCS) $(COV_T
 	@mkdir -p $(@D)
 	@echo "== compile testbench, build $*"
 	@$(VERILATOR_TB) -GBUILD=$* -Mdir $(@D) \
-	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS) $(TB_OPT_DEFAULT),--build-jobs $(SHORT_COMPILE_JOBS) -CFLAGS "$(TB_OPT_SHORT)") \
+	  $(if $(filter $*,$(DEFAULT_BUILD)),--build-jobs $(JOBS),--build-jobs $(SHORT_COMPILE_JOBS)) \
+	  $(if $(filter $*,$(OPT_BUILDS)),$(TB_OPT_DEFAULT),-CFLAGS "$(TB_OPT_SHORT)") \
 	  -CFLAGS "-I$(CURDIR)/dv/model" $(call cov_args,$*) -f $(RTL_F) $(TB_SRCS) $(call cov_srcs,$*) \
 	  $(abspath $(MODEL_SRCS)) > $(@D)/compile.log 2>&1 \
 	  || { tail -n 40 $(@D)/compile.log; exit 1; }
@@ -149,32 +175,12 @@ $(TEST_RUNS): run-%:
 	  echo $$(( $$(date +%s) - start )) > $$dir/$$t.time; \
 	  echo "   ran build $$b $$t in $$(cat $$dir/$$t.time) s: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$$t.log | tail -n 1)"
 
-# RULE TESTS (outside CI)
-# Directed tests of the rules a host relies on, on the 32-lane build: registers, loads, the
-# error log, the interrupt and the scrubber (make host-rules), and jobs, rings, DMA and AXI
-# (make job-rules). Each runs them one after another and prints a summary, make run-1-<test>
-# runs one, and a run listed in the known failures is reported as KNOWN.
-# make job-rules-monitored runs existing tests under the job rules' AXI port monitor.
-HOST_RULE_TESTS := reg_decode reg_pointers errlog_full errlog_lost_saturation irq_timing \
-	irq_w1c_race load_end_races load_shadow scrub_rate ecc_count_coincide errlog_mixed \
-	load_high_source load_busy_slot_fail reset_registers errlog_pop_race irq_w1c_sources \
-	axi_error_count
-JOB_RULE_TESTS := dead_entries watchdog_result_write completion_b_held write_pileup consumed_limit \
-	desc_widths abort_early enable_toggle doorbell_repeat irq_host kill_races completion_irq_timing \
-	abort_dead watchdog_limit_change ring_limits head_timing write_fault_pairs end_races \
-	high_addresses reset_states descriptor_kills transfer_sizes doorbell_sweep
-# Resets and aborts inside a renormalization sweep, run one by one as make run-1-<test>.
-SWEEP_TESTS := reset_in_sweep abort_in_sweep
-RULE_RUNS := $(addprefix run-1-,$(HOST_RULE_TESTS) $(JOB_RULE_TESTS) $(SWEEP_TESTS))
+# RULE TEST SHORTCUTS
+# make host-rules and make job-rules run their lists one after another through the runs of
+# make test and print PASS, KNOWN or FAIL for each. Every run has the job rules' AXI port
+# monitor, and make job-rules-monitored runs the tests of JOB_MONITORED on the 32-lane build.
 JOB_MONITORED := random backpressure axi_error_matrix fuzz
-.PHONY: host-rules job-rules job-rules-monitored $(RULE_RUNS)
-
-$(RULE_RUNS): run-1-%: $(TB_DIR)/build1/Vomp_tb_top
-	@dir=$(TB_DIR)/build1; rm -f $$dir/$*.time; start=$$(date +%s); \
-	  timeout $(RUN_TIMEOUT) $$dir/Vomp_tb_top +TEST=$* +SEED=$(SEED) +verilator+seed+$(SEED) \
-	    +verilator+rand+reset+2 > $$dir/$*.log 2>&1; \
-	  echo $$? > $$dir/$*.rc; echo $$(( $$(date +%s) - start )) > $$dir/$*.time; \
-	  echo "   ran build 1 $* in $$(cat $$dir/$*.time) s: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/$*.log | tail -n 1)"
+.PHONY: host-rules job-rules job-rules-monitored
 
 define rule_summary
 	@status=0; for t in $(1); do \

@@ -1,6 +1,7 @@
 // LANE SQUARE WATCH
 // Each pass's accumulators are taken when written and rounded here, then compared with what
-// every lane squares. Only the lane_square probe turns the watch on, so make test is unchanged.
+// every lane squares. Only lane_square and kill_at_finish turn the watch on, so other runs
+// keep their speed.
 localparam int unsigned WatchGap = LaneAccLatency + 1;
 localparam longint WatchCorrMax = (64'sd1 <<< (OpW - 1)) - 1;
 localparam longint WatchCorrMin = -(64'sd1 <<< (OpW - 1));

@@ -451,8 +451,9 @@ package omp_pkg;
   localparam int unsigned PilotRowW = 6;  // MaxM / PilotsPerRow rows
   localparam int unsigned ErW = 8;  // residual exponent, -60 .. -12
   localparam int unsigned KShiftW = 6;  // renormalization shift, -3 .. 17
-  // Slices per group: each group of slices takes the write-back and renormalization controls
-  // from flops of its own, one row of the orthogonalizer's floorplan.
+  // Slices per group: each group of slices takes every control and value it shares with the
+  // other slices, and the broadcast row, from flops of its own, one row of the orthogonalizer's
+  // floorplan.
   localparam int unsigned OrthGroupLanes = 8;
 
   function automatic int unsigned orth_groups(int unsigned lanes);
@@ -503,23 +504,25 @@ package omp_pkg;
   } omp_sum_tag_e;
 
   typedef struct packed {
-    // three cycles ahead of the lane op
+    // four cycles ahead of the lane op
+    logic                  row_sel;
+    logic [RowW-1:0]       row;
+    // three cycles ahead
     logic                  q_rd;
     logic [KW-1:0]         q_col;
     logic [FoldW-1:0]      q_fold;
     logic                  pilot_rd;
     logic                  pilot_first;  // clears the residual and restarts the exponent
     logic [PilotRowW-1:0]  pilot_row;
-    // two cycles ahead
-    logic                  row_sel;
-    logic [RowW-1:0]       row;
-    // one cycle ahead
+    // two cycles ahead, registered per group of slices
     omp_orth_a_e           a_sel;
     omp_orth_b_e           b_sel;
     logic [FoldW-1:0]      fold;
     logic [KW-1:0]         coef_idx;
     omp_orth_wb_e          wb;
     logic [KW-1:0]         wb_col;
+    // drops the slot entering the operand stage and the result write-back of the op in it
+    logic                  squash;
     // job constants
     logic [MW-1:0]         m;
     logic [31:0]           threshold;
@@ -554,6 +557,9 @@ package omp_pkg;
     logic [AtomW-1:0]     dict_atom;
     logic [FoldW-1:0]     dict_fold;
     logic                 spec;         // read while the energy verdict is open
+    // stage 2: broadcast row
+    logic                 row_sel;
+    logic [RowW-1:0]      row;
     // stage 3: Q store and pilot reads
     logic                 q_rd;
     logic [KW-1:0]        q_col;
@@ -562,10 +568,7 @@ package omp_pkg;
     logic                 pilot_first;
     logic                 pilot_last;
     logic [PilotRowW-1:0] pilot_row;
-    // stage 4: broadcast row
-    logic                 row_sel;
-    logic [RowW-1:0]      row;
-    // stage 5: operands and write-back
+    // stage 4: operands and write-back, used in stage 5
     omp_orth_a_e          a_sel;
     omp_orth_b_e          b_sel;
     logic [FoldW-1:0]     fold;

@@ -60,10 +60,28 @@ module omp_orth
   assign sum_coef.im = coef_round(sum_i.im);
 
   // COEFFICIENTS
+  // The shared registers serve the assertions. Each group of slices takes the coefficient and
+  // the scale from copies of its own, written under the same enables and kept apart from
+  // synthesis merging, because every slice selects them in its B operand. The reorthogonalization
+  // coefficient is selected by the column issued one stage early and registered per group, and
+  // a coefficient written in that cycle is passed on at once.
+  localparam int unsigned Groups = orth_groups(Lanes);
+
   cplx_op_t                 coef_q;
   cplx_op_t [Cfg.k_max-1:0] c2_q;
+  cplx_op_t                 c2_sel_q;
   logic     [      OpW-1:0] scale_q;
   logic     [   ShiftW-1:0] scale_shift_q;
+  logic                     coef_load;
+  logic                     c2_load;
+  logic                     scale_load;
+  cplx_op_t                 c2_next;
+
+  assign coef_load  = sum_valid_i && (sum_kind == SumTagC1 || sum_kind == SumTagZ);
+  assign c2_load    = cmd_i.b_sel == OrthBC2;
+  assign scale_load = pivot_valid_i && pivot_i.accept;
+  assign c2_next = (sum_valid_i && sum_kind == SumTagC2 && sum_col == cmd_i.coef_idx) ? sum_coef :
+      c2_q[cmd_i.coef_idx];
 
   always_ff @(posedge clk_i) begin
     if (sum_valid_i && (sum_kind == SumTagC1 || sum_kind == SumTagZ)) begin
@@ -72,10 +90,44 @@ module omp_orth
     if (sum_valid_i && sum_kind == SumTagC2) begin
       c2_q[sum_col] <= sum_coef;
     end
-    if (pivot_valid_i && pivot_i.accept) begin
+    if (c2_load) begin
+      c2_sel_q <= c2_next;
+    end
+    if (scale_load) begin
       scale_q       <= pivot_i.rs_mant;
       scale_shift_q <= pivot_i.rs_shift;
     end
+  end
+
+  cplx_op_t [Groups-1:0]             group_coef;
+  cplx_op_t [Groups-1:0]             group_c2;
+  logic     [Groups-1:0][   OpW-1:0] group_scale;
+  logic     [Groups-1:0][ShiftW-1:0] group_scale_shift;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_coef_copy
+    cplx_op_t              coef_copy_q;
+    cplx_op_t              c2_copy_q;
+    logic     [   OpW-1:0] scale_copy_q;
+    logic     [ShiftW-1:0] scale_shift_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      if (coef_load) begin
+        coef_copy_q <= sum_coef;
+      end
+      if (c2_load) begin
+        c2_copy_q <= c2_next;
+      end
+      if (scale_load) begin
+        scale_copy_q       <= pivot_i.rs_mant;
+        scale_shift_copy_q <= pivot_i.rs_shift;
+      end
+    end
+
+    assign group_coef[g]        = coef_copy_q;
+    assign group_c2[g]          = c2_copy_q;
+    assign group_scale[g]       = scale_copy_q;
+    assign group_scale_shift[g] = scale_shift_copy_q;
   end
 
   // PILOT BUFFER
@@ -134,8 +186,6 @@ module omp_orth
   );
 
   // STOP TESTS
-  localparam int unsigned Groups = orth_groups(Lanes);
-
   logic        [ Groups-1:0]              renorm;
   logic        [ Groups-1:0][KShiftW-1:0] renorm_k;
   logic                      verdict_valid;
@@ -181,6 +231,7 @@ module omp_orth
       .fold_i       (cmd_i.fold),
       .wb_i         (cmd_i.wb),
       .wb_col_i     (cmd_i.wb_col),
+      .squash_i     (cmd_i.squash),
       .dict_data_i  (dict_data_i),
       .q_data_i     (q_rd_data),
       .pilot_valid_i(pilot_valid),
@@ -188,9 +239,10 @@ module omp_orth
       .pilot_first_i(pilot_first),
       .pilot_data_i (pilot_data),
       .m_i          (cmd_i.m),
-      .coef_i       (coef_q),
-      .c2_i         (c2_q[cmd_i.coef_idx]),
-      .scale_i      (scale_q),
+      .coef_i       (group_coef),
+      .c2_i         (group_c2),
+      .scale_i      (group_scale),
+      .group_scale_shift_i(group_scale_shift),
       .scale_shift_i(scale_shift_q),
       .prod_i       (prod_i),
       .acc_i        (acc_i),
@@ -247,7 +299,7 @@ module omp_orth
 `ifndef SYNTHESIS
   a_dict_with_dict_operand :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cmd_i.a_sel == OrthADict || cmd_i.wb == OrthWbXiCol) |-> dict_valid_i)
+      (u_lanes.opnd_q.a_sel == OrthADict || u_lanes.opnd_q.wb == OrthWbXiCol) |-> dict_valid_i)
   else $error("dictionary operand without dictionary data");
 
   a_prod_with_write_back :
@@ -265,6 +317,24 @@ module omp_orth
   a_coef_column_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sum_valid_i && sum_kind == SumTagC2 |-> 32'(sum_col) < Cfg.k_max);
+
+  // The selected reorthogonalization coefficient is registered a cycle ahead of its operand,
+  // and must be what its column holds in the operand cycle.
+  a_c2_selected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_lanes.opnd_q.b_sel == OrthBC2 |-> c2_sel_q == c2_q[$past(cmd_i.coef_idx)])
+  else $error("reorthogonalization coefficient differs from its column");
+
+  // The copies hold data with no reset, so they are compared in the cycles the slices use them.
+  for (genvar g = 0; g < Groups; g++) begin : g_coef_check
+    a_coef_copies_agree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (u_lanes.opnd_q.b_sel != OrthBCoef || group_coef[g] == coef_q) &&
+        (u_lanes.opnd_q.b_sel != OrthBC2 || group_c2[g] == c2_sel_q) &&
+        (u_lanes.opnd_q.b_sel != OrthBScale || group_scale[g] == scale_q) &&
+        (u_lanes.prod_wb.wb != OrthWbScale || group_scale_shift[g] == scale_shift_q))
+    else $error("group %0d copy of the coefficients differs from the shared one", g);
+  end
 
   a_c2_index_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

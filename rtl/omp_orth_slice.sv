@@ -7,7 +7,7 @@ module omp_orth_slice
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic         [$clog2(Cfg.lanes)-1:0] lane_i,         // this slice's lane
-    // broadcast row, two cycles ahead of the op
+    // broadcast row: fold in the read cycle, rounded row one cycle ahead of the op
     input  logic         [            FoldW-1:0] row_fold_i,
     output cplx_op_t                             row_o,
     input  cplx_op_t                             row_data_i,     // selected row, rounded

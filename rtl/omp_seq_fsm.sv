@@ -263,9 +263,9 @@ module omp_seq_fsm
       SeqE0: begin
         cnt_a_d = cnt_a_q + 1'b1;
         if (FoldW'(cnt_a_q) == fold_last_q) begin
-          // the first search row needs renormalized fold 0, ten cycles after this DOT
+          // the first search row needs renormalized fold 0, eleven cycles after this DOT
           state_d        = SeqSearch;
-          wait_d         = time_t'(9);
+          wait_d         = time_t'(10);
           cnt_a_d        = '0;
           cnt_b_d        = '0;
           packed_d       = groups_q == '0;

@@ -27,10 +27,11 @@ module omp_seq_pipe
   localparam int unsigned Groups = Cfg.n_max / Cfg.lanes;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned Stages = 6;  // ahead of the lane op register
+  localparam int unsigned RowStage = 2;  // broadcast row select
   localparam int unsigned ReadStage = 3;  // Q store and pilot reads
-  localparam int unsigned RowStage = 4;  // broadcast row
   localparam int unsigned LateStage = 4;
   localparam int unsigned OperandStage = 5;
+  localparam int unsigned GroupStage = OperandStage - 1;  // operands to the group copies
 
   // PIPE
   omp_seq_slot_t [Stages-1:0] slot_q;
@@ -61,13 +62,15 @@ module omp_seq_pipe
   end
 
   omp_seq_slot_t st_dict;
-  omp_seq_slot_t st_read;
   omp_seq_slot_t st_row;
+  omp_seq_slot_t st_read;
+  omp_seq_slot_t st_group;
   omp_seq_slot_t st_opnd;
 
   assign st_dict = slot_q[0];
-  assign st_read = slot_q[ReadStage];
   assign st_row = slot_q[RowStage];
+  assign st_read = slot_q[ReadStage];
+  assign st_group = slot_q[GroupStage];
   assign st_opnd = slot_q[OperandStage];
 
   // DICTIONARY READ
@@ -85,32 +88,29 @@ module omp_seq_pipe
   assign spec_read_o = dict_rd_valid_o && st_dict.spec;
 
   // ORTHOGONALIZER COMMAND
-  // A squash drops the lane op at the operand stage, so a write-back of that op's product or
-  // accumulator is dropped with it. The column write-back needs no lane result and is left
-  // alone, to keep the squash off the select of every working-column register.
-  logic opnd_result_wb;
-  logic opnd_wb_live;
-
+  // The operands and write-back leave one stage ahead of the operand stage, and the
+  // orthogonalizer registers them once per group of slices. The squash goes with them, so that
+  // it drops there exactly what it drops in the pipe: the slot entering the operand stage and
+  // the result write-back of the lane op it drops at the lane op register.
   assign pilot_read_last_o = slot_valid_q[ReadStage] && st_read.pilot_rd && st_read.pilot_last;
-  assign opnd_result_wb = st_opnd.wb inside {OrthWbXiMul, OrthWbXiAcc, OrthWbRmMul, OrthWbScale};
-  assign opnd_wb_live = slot_valid_q[OperandStage] && !(squash_i && opnd_result_wb);
 
   always_comb begin
     orth_cmd_o             = '0;
+    orth_cmd_o.row_sel     = slot_valid_q[RowStage] && st_row.row_sel;
+    orth_cmd_o.row         = st_row.row;
     orth_cmd_o.q_rd        = slot_valid_q[ReadStage] && st_read.q_rd;
     orth_cmd_o.q_col       = st_read.q_col;
     orth_cmd_o.q_fold      = st_read.q_fold;
     orth_cmd_o.pilot_rd    = slot_valid_q[ReadStage] && st_read.pilot_rd;
     orth_cmd_o.pilot_first = st_read.pilot_first;
     orth_cmd_o.pilot_row   = st_read.pilot_row;
-    orth_cmd_o.row_sel     = slot_valid_q[RowStage] && st_row.row_sel;
-    orth_cmd_o.row         = st_row.row;
-    orth_cmd_o.a_sel       = slot_valid_q[OperandStage] ? st_opnd.a_sel : OrthANone;
-    orth_cmd_o.b_sel       = slot_valid_q[OperandStage] ? st_opnd.b_sel : OrthBNone;
-    orth_cmd_o.fold        = st_opnd.fold;
-    orth_cmd_o.coef_idx    = st_opnd.coef_idx;
-    orth_cmd_o.wb          = opnd_wb_live ? st_opnd.wb : OrthWbNone;
-    orth_cmd_o.wb_col      = st_opnd.wb_col;
+    orth_cmd_o.a_sel       = slot_valid_q[GroupStage] ? st_group.a_sel : OrthANone;
+    orth_cmd_o.b_sel       = slot_valid_q[GroupStage] ? st_group.b_sel : OrthBNone;
+    orth_cmd_o.fold        = st_group.fold;
+    orth_cmd_o.coef_idx    = st_group.coef_idx;
+    orth_cmd_o.wb          = slot_valid_q[GroupStage] ? st_group.wb : OrthWbNone;
+    orth_cmd_o.wb_col      = st_group.wb_col;
+    orth_cmd_o.squash      = squash_i;
     orth_cmd_o.m           = job_i.m;
     orth_cmd_o.threshold   = job_i.threshold;
     orth_cmd_o.ring_idx    = job_i.ring_idx;
@@ -140,10 +140,20 @@ module omp_seq_pipe
 
   // fields that leave the pipe at an earlier stage
   logic unused_fields;
-  assign unused_fields = ^{st_dict, st_read, st_row, st_opnd, job_i.k, job_i.rset};
+  assign unused_fields = ^{st_dict, st_row, st_read, st_group, st_opnd, job_i.k, job_i.rset};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // operand stage as the orthogonalizer's group copies hold it
+  omp_orth_a_e  opnd_a_sel;
+  omp_orth_b_e  opnd_b_sel;
+  omp_orth_wb_e opnd_wb;
+
+  assign opnd_a_sel = slot_valid_q[OperandStage] ? st_opnd.a_sel : OrthANone;
+  assign opnd_b_sel = slot_valid_q[OperandStage] ? st_opnd.b_sel : OrthBNone;
+  assign opnd_wb = (!slot_valid_q[OperandStage] || (squash_i && st_opnd.wb inside
+      {OrthWbXiMul, OrthWbXiAcc, OrthWbRmMul, OrthWbScale})) ? OrthWbNone : st_opnd.wb;
+
   a_late_inject_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inj_late_i.valid && !squash_i |-> !slot_valid_q[LateStage-1])
@@ -153,19 +163,19 @@ module omp_seq_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_op_valid_o && lane_op_o.kind inside {LaneMul, LaneMac, LaneDot, LaneDotSearch} |->
       $past(
-      orth_cmd_o.a_sel != OrthANone && orth_cmd_o.b_sel != OrthBNone
+      opnd_a_sel != OrthANone && opnd_b_sel != OrthBNone
   ))
   else $error("lane op without operands one cycle ahead");
 
   a_result_wb_with_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      orth_cmd_o.wb inside {OrthWbXiMul, OrthWbXiAcc, OrthWbRmMul, OrthWbScale} |=>
+      opnd_wb inside {OrthWbXiMul, OrthWbXiAcc, OrthWbRmMul, OrthWbScale} |=>
       lane_op_valid_o && lane_op_o.kind inside {LaneMul, LaneMac})
   else $error("result write-back without its lane op");
 
   a_dict_operand_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      orth_cmd_o.a_sel == OrthADict || orth_cmd_o.wb == OrthWbXiCol |->
+      opnd_a_sel == OrthADict || opnd_wb == OrthWbXiCol |->
       $past(
       dict_rd_valid_o, DictReadLatency
   ))

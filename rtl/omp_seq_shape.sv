@@ -72,7 +72,7 @@ module omp_seq_shape
       prog_z_o <= shape_zgap - time_t'(4);
       prog_axpy_o <= shape_zgap + time_t'(shape_folds) + time_t'(3);
       prog_energy_o <= shape_energy;
-      prog_search_o <= shape_energy + time_t'(shape_folds) + time_t'(9);
+      prog_search_o <= shape_energy + time_t'(shape_folds) + time_t'(10);
       q_bypass_o <= 32'(shape_folds) <= QBypassFolds;
     end
   end
@@ -89,7 +89,7 @@ module omp_seq_shape
 
   a_program_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_i |-> 32'(shape_energy) + 32'(shape_folds) + 9 < (1 << SeqTimeW))
+      load_i |-> 32'(shape_energy) + 32'(shape_folds) + 10 < (1 << SeqTimeW))
   else $error("update program longer than its step counter");
 `endif
 

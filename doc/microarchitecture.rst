@@ -304,32 +304,95 @@ because each fold starts on a pilot row boundary.
 =======================  ===================================================
 part                     contents
 =======================  ===================================================
+operand stage            operand selects, fold and write-back kind, taken
+                         from the slot pipe one stage early and registered
+                         here (``opnd_q``), with the slot pipe's squash
 write-back pipeline      kind, fold and column of a write-back, delayed to
                          the lane product (``prod_wb``) and accumulator
                          (``acc_wb``). Its first stages feed the group
                          copies, and its last ones the Q write control
                          and the assertions.
 renormalization sweep    busy flag and fold counter, for the assertions
-broadcast row            lane select of the slices' row outputs, rounding
-                         to rb and the row register
+broadcast row            row select register, group select, rounding to rb
 Q write control          ``q_wr``, column and fold of the scaled Q column
-group copies             per group of ``OrthGroupLanes`` (8) slices, the
-                         last two stages of the write-back pipeline and
-                         the sweep's busy flag and fold counter
+group copies             per group of ``OrthGroupLanes`` (8) slices, every
+                         control the slices share (table below), the row
+                         select and the registered broadcast row
 =======================  ===================================================
 
-A slice uses the delayed write-backs, the sweep's fold and the shift k in
-the cycle they arrive, as selects and shift amounts deep in its datapath.
-Each group of slices, which is one row of the orthogonalizer's floorplan,
-therefore takes them from flops of its own. ``omp_orth_lanes`` keeps the
-group copies, and ``omp_orth_stop`` drives ``renorm`` and k from one flop
-pair per group (parameter ``Copies``). The flops carry ``keep`` so that
-synthesis does not merge them back into one. No slice reads the shared
-write-back pipeline or the shared sweep, and ``a_group_copies_agree``
-checks in every cycle that each group's copies equal the shared values.
-Synthesis merges the shared stages, which carry no ``keep``, into one
-group's copies, so in the netlist that group's flops also drive the Q
-write control.
+A slice uses the operand selects, the delayed write-backs, the sweep's
+fold, the shift k and the pilot row in the cycle they arrive, as selects
+and shift amounts deep in its datapath. Each group of slices, which is
+one row of the orthogonalizer's floorplan, therefore takes them from
+flops of its own. ``omp_orth_lanes`` keeps the group copies of the
+controls, ``omp_orth`` those of the coefficients and the scale, and
+``omp_orth_stop`` drives ``renorm`` and k from one flop pair per group
+(parameter ``Copies``). The flops carry ``keep`` so that synthesis does
+not merge them back into one. No slice reads a shared register, and
+``a_group_copies_agree`` (controls) and ``a_coef_copies_agree``
+(coefficients, compared in the cycles they are used because they carry no
+reset) check each group's copies against the shared values. Synthesis
+merges the shared stages, which carry no ``keep``, into one group's
+copies, so in the netlist that group's flops also drive the Q write
+control.
+
+The sequencer issues the operand selects, fold, write-back kind and
+coefficient column one stage early (slot stage 4), and the orthogonalizer
+registers them per group, so no cycle is added. The slot pipe's squash
+comes with the command and drops there what it drops in the pipe: the
+slot entering the operand stage and the result write-back of the op in
+the operand stage. The pilot row (valid, row, first and data) and M are
+registered per group one cycle after the pilot buffer presents them,
+because the buffer's data register is its own. The energy DOT after the
+last pilot row reads the residual's next state, so it still meets that
+row and the job start takes no extra cycle. The reorthogonalization
+coefficient is selected from ``c2_q`` by the early column and registered
+per group. A coefficient of that column written in the same cycle is
+passed on at once, because the last reorthogonalization DOT's coefficient
+can arrive in the cycle before its first MAC's operands.
+``a_c2_selected`` checks the register against the column in the operand
+cycle.
+
+The table lists every signal that reaches the slices at the default build
+(128 slices in 16 groups). Pins are slice input pins, bits times slices
+reached. Each signal used to come from one flop, or straight from the slot
+pipe, and each now comes from one flop per group, which drives 8 slices
+(4 for a pilot word).
+
+===============================  ====  ======  =====  ===================
+signal                           bits  slices  pins   copied per group
+===============================  ====  ======  =====  ===================
+row fold select                  3     128     384    yes
+broadcast row                    36    128     4,608  yes
+operand select A (``a_sel``)     3     128     384    yes
+operand select B (``b_sel``)     3     128     384    yes
+operand fold (``fold``)          3     128     384    yes
+write-back kind (``wb``)         3     128     384    yes
+product write-back kind, fold    6     128     768    yes, already
+accumulator write-back kind,     6     128     768    yes, already
+fold
+renormalization flag, fold       4     128     512    yes, already
+renormalization shift k          6     128     768    yes, already
+coefficient (``coef``)           36    128     4,608  yes
+coefficient ``c2``               36    128     4,608  yes
+scale mantissa                   18    128     2,304  yes
+Q scale shift                    5     128     640    yes
+M                                9     128     1,152  yes
+pilot valid                      1     128     128    yes
+pilot row                        6     128     768    yes
+pilot first                      1     128     128    yes
+pilot data, each of 4 words      32    32      1,024  yes
+===============================  ====  ======  =====  ===================
+
+Each pilot word goes to every fourth slice, 32 at the default build, and
+a group's copy holds all four words. ``lane_i`` is a constant per slice,
+the dictionary and Q words, the product and the accumulator are per lane,
+and clock and reset are left to clock tree synthesis and reset buffering.
+We copied every signal, because in the block run of ``make synth``, which
+buffers no net, none of them could be shown clear of the clock by 300 ps.
+The source of each copy now drives 16 group flops and the shared register
+(17 loads a bit) instead of 128 slices. These copies have not yet been
+timed in ``make synth``.
 
 Each slice has one subtractor per write-back source and one shifter pair,
 and the write-back fold only steers which entry takes the result. The
@@ -348,8 +411,14 @@ zero after the pilot load, and a shifted zero stays zero.
 
 The search reads the residual in fold order, at most one fold a cycle,
 and its first read comes after cycle t. A row read or an ``OrthBRbFold``
-operand therefore finds its fold already shifted, and the sequencer keeps
-its timing. The next residual write-back comes in the update program, long
+operand therefore finds its fold already shifted. The row read takes
+place three cycles ahead of the op (below), one cycle earlier than before
+the row select was pipelined, so the first search after a renormalization
+starts one cycle later than it did: the wait after the last E0 DOT is 10
+cycles, and the update program starts the search F + 10 cycles after its
+first energy DOT, where F is the job's fold count. The first row read then
+comes exactly one cycle after ``renorm``, and ``a_row_renormalized``
+fails with one cycle less. The next residual write-back comes in the update program, long
 after the sweep has ended. These assertions in ``omp_orth_lanes`` check
 the reads and writes during a sweep:
 
@@ -381,14 +450,43 @@ longer still.
 Broadcast row
 ~~~~~~~~~~~~~
 
-The broadcast row is selected in two levels. Each slice drives the entry
-of the row's fold on ``row_o``, and ``omp_orth_lanes`` selects the lane
-(LANES:1, 36 bits), rounds it to rb and registers it, two cycles ahead of
-the op. The select is not pipelined further. At the default build it is
-timed only in the block run of ``make synth``, whose report lists the
-three worst paths. In its last run, made before the group copies, those
-lay on the renormalization shift's broadcast, so the select's slack before
-placement is not shown.
+A search row (``OrthBRbRow``) sends residual element m, rounded to rb, to
+the B operand of every lane. The select runs over three registered stages
+and is issued four cycles ahead of the op, slot stage 2 of the
+sequencer's slot pipe:
+
+=====  ==========  ==============================================  =======================
+stage  slot stage  logic                                           registered
+=====  ==========  ==============================================  =======================
+1      2           row index from the slot pipe                    per group: hit flag,
+                                                                   fold, lane in group
+2      3           each slice's fold select (``row_o``), the       per group: the element,
+                   group's 8:1 lane select, zero unless the group  zero unless hit
+                   holds the row
+3      4           OR over the groups, rounding to rb              per group: the row
+4      5           each slice's B operand select                   lane operand
+=====  ==========  ==============================================  =======================
+
+No flop drives more than one group's fold selects or B operand selects.
+The row is read from the residual in stage 2, three cycles ahead of the
+op. ``a_row_broadcast`` compares every group's row register with a shadow
+taken from the residual in the read cycle, two cycles later, and
+``a_row_renormalized`` checks the read against the sweep in stage 2. A
+squash does not stop a row already in these stages. Its B operand select
+is dropped, so nothing reads it.
+
+We chose a group of 8 slices from the stage budget of 2.5 ns at the slow
+corner. Stage 2 holds the slice's fold select (599 ps in the 32-lane
+layout, where a slice has eight folds) and an 8:1 select of 36 bits,
+three mux levels, about 1 ns in all, inside one row of the floorplan.
+Stage 3 holds a 16-input OR at the default build (four levels) and the
+rounding, a 16-bit increment with saturation, less than one 32-bit add,
+and leaves over half the cycle for the wire across the die to 16 row
+registers. A group of 16 would double the load of every select and row
+register and still need an 8:1 OR, and a group of 4 would give 32 row
+registers of 36 bits and a 32:1 OR across the die. The same size serves
+the other group copies, so each floorplan row has one set. No synthesis
+or layout was run with this pipeline.
 
 LS unit operations
 ------------------

@@ -68,6 +68,13 @@ def guarded(row):
     statement = r"[A-Za-z_][\w.\[\]]*\s*(<=|=)\s*.+;"
     if re.fullmatch(statement, old) and re.fullmatch(statement, new):
         return f"begin if {sel} {new} else {old} end"
+    match_old = re.fullmatch(r"(\w+):\s+(.+;)", old)
+    match_new = re.fullmatch(r"(\w+):\s+(.+;)", new)
+    if match_old and match_new and match_old.group(1) == match_new.group(1) \
+            and re.fullmatch(statement, match_old.group(2)) \
+            and re.fullmatch(statement, match_new.group(2)):
+        return (f"{match_old.group(1)}: begin if {sel} {match_new.group(2)} "
+                f"else {match_old.group(2)} end")
     return None
 
 
@@ -231,6 +238,7 @@ def prove_once(row, jobs, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only these units")
+    parser.add_argument("--rows", nargs="*", help="only these rows, as M33")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="cores to use; builds take two each")
@@ -244,6 +252,8 @@ def main():
         return 1
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
+    if args.rows:
+        rows = [r for r in rows if r["id"] in args.rows]
     waived = {w["id"]: w["reason"] for w in read_tsv(WAIVERS)}
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} mutants waived in {os.path.relpath(WAIVERS, ROOT)}, "

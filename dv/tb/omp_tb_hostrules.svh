@@ -980,13 +980,13 @@ task rule_scrub_window(int unsigned interval, int unsigned span, bit slot0, bit 
   for (int b = 0; b < Cfg.lanes; b++) reads_before[b] = bank_reads[b];
   wait_cycles(span);
 
-  // a step every period, or every period + 1 when counted between steps
+  // a step every period, counted from the start of the step before
   period = interval < ScrubStepCycles ? ScrubStepCycles : interval;
   if (interval == 0 || !(slot0 || slot1)) begin
     low  = 0;
     high = 0;
   end else begin
-    low  = span / (period + 1) - 2;
+    low  = span / period - 2;
     high = span / period + 2;
   end
   reads = bank_reads[0] - reads_before[0];

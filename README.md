@@ -174,7 +174,12 @@ check against it.
   equal. Row M23 left the table because its line went with the whole-slot
   fill, and M31 was drawn in its place. Row M21 left it because its line
   went with the lane squarers, and M32 was drawn in its place. Rows whose
-  lines moved follow them, with the old and new text unchanged.
+  lines moved follow them, with the old and new text unchanged. M33 to M37
+  were drawn later from the lines written since the table in the store's
+  per-bank controls, the scrubber's interval, the load registers and the
+  error interrupt (`draw.py --lines` with `--since`), and
+  `dv/mutants/draws.tsv` keeps each such draw's commit, seed, options and
+  candidate lines.
 
 Outside CI:
 
@@ -257,7 +262,7 @@ requirements' figures.
 | branch coverage of `rtl/`, default build | 97.3 % (1,386 of 1,425) | at least 90 % | `make coverage` |
 | cover bins of `dv/tb/omp_tb_cover.sv` | 90 of 90 hit | every bin | `make coverage` |
 | SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 24, DMA read side to depth 14) | every proof passes | `make formal` |
-| mutants | 30 rows: 24 killed, 4 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
+| mutants | 35 rows: 29 killed, 4 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
 | random fault test and random test, 32 seeds each on every build | 384 runs on the RTL before the five fixes above, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
 
 The RTL matched the reference model bit for bit (support, stop reason,
@@ -268,7 +273,9 @@ cycle in the order in which the search reads it. The support, crossing and
 load-beside-jobs figures were measured on this release's RTL with a plain
 default build, and the study runs on the model alone.
 
-The coverage and mutant figures come from the four-core CI run below. Ten
+The coverage figures come from the four-core CI run below, and the mutant
+figure from a `make JOBS=2 mutants-ci` run after rows M33 to M37 were
+added. Ten
 rules of `dv/coverage/exclusions.txt` take out 19 points, each with its reason
 (elaboration-time functions, state defaults that no reachable state takes,
 arms that need more folds than the default build has, and a flag that only
@@ -525,6 +532,12 @@ still named the seed table's default arm, which the slang cleanup had
 removed; with that rule gone, `make coverage` passed on that run's data
 and the whole run above passed. We did not time an 8-core run of this
 tree.
+
+With rows M33 to M37 added, `make JOBS=2 mutants-ci` alone passed in
+1,046 s on this tree, while a layout and other builds held the machine's
+eight cores (load average 16 to 25). The correlation array's unit copy took
+841 s of it to build. The new rows share the build-1 copy, and their two
+new unmutated runs (`scrub_rate` and `smoke`) took 24 CPU-seconds.
 
 Most of the time goes to compiling the testbenches: the default build's
 C++ takes about 14 CPU-minutes and the correlation array's unit testbench

@@ -264,12 +264,15 @@ def main():
 
     # DRAW RECORD
     # Each draw leaves its rows, the tree it read, its seed and the line set beside the table,
-    # so it can be repeated from that commit.
-    if rows:
+    # so it can be repeated from that commit. A line set with no candidate line is recorded
+    # too, as rows none.
+    if rows or args.lines:
         if not os.path.exists(DRAWS):
             with open(DRAWS, "w") as record:
                 record.write("rows\tcommit\tseed\toptions\tcandidates\n")
         ids = f"M{first_id:02d}" + (f"-M{next_id - 1:02d}" if next_id - 1 > first_id else "")
+        if not rows:
+            ids = "none"
         options = " ".join(sys.argv[1:])
         commit = git("rev-parse", "--short=12", "HEAD").strip()
         if git("status", "--porcelain", "--", "rtl"):

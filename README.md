@@ -135,7 +135,7 @@ check against it.
 | `make coverage` | the coverage data that the default build's runs of `make test` leave beside their logs, `dv/coverage/exclusions.txt` | a merge and the report, after running any default-build run that is missing or older than its testbench |
 | `make elab` | `rtl/omp.f`, `dv/lint/omp_lint_top.sv` for builds 1 to 5, `syn/models/fake*.v` | Yosys `read_slang` of each build, flattened, then `check -assert` and a latch count, two builds at a time |
 | `make formal` | `dv/formal/*.sby` | the five SymbiYosys proofs, two at a time, 600 s each at most |
-| `make mutants-ci` | `dv/mutants/mutants.tsv`, `waivers.tsv`, `proofs.tsv`, `eqy/*.eqy` | one copy of the tree per testbench with its rows behind a selector, their runs, and the eqy proofs of M03, M15, M18 and M31 |
+| `make mutants-ci` | `dv/mutants/mutants.tsv`, `waivers.tsv`, `proofs.tsv`, `eqy/*.eqy` | one copy of the tree per testbench with its rows behind a selector, their runs, and the eqy proofs of M03, M15, M18, M31 and M39 |
 
 - `make test` runs every directed test, the random test on two seeds and
   the random fault test on two seeds on the default build (73 runs), smoke
@@ -179,7 +179,14 @@ check against it.
   per-bank controls, the scrubber's interval, the load registers and the
   error interrupt (`draw.py --lines` with `--since`), and
   `dv/mutants/draws.tsv` keeps each such draw's commit, seed, options and
-  candidate lines.
+  candidate lines. M38 to M42 were drawn the same way from the
+  orthogonalizer's lines written since the table: the slice's fold
+  write-back and renormalization, the lanes' group copies and
+  renormalization sweep, and the per-group broadcast row select (M42,
+  caught by `broadcast_row`). The slice's operand select has no line that
+  an operator of `draw.py` can change, so its draw is recorded with no row.
+  M40 and M41 fall on the shared sweep, which only the assertions read, so
+  only the assertions that compare it with the group copies catch them.
 
 Outside CI:
 
@@ -262,7 +269,7 @@ requirements' figures.
 | branch coverage of `rtl/`, default build | 97.3 % (1,386 of 1,425) | at least 90 % | `make coverage` |
 | cover bins of `dv/tb/omp_tb_cover.sv` | 90 of 90 hit | every bin | `make coverage` |
 | SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 24, DMA read side to depth 14) | every proof passes | `make formal` |
-| mutants | 35 rows: 29 killed, 4 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
+| mutants | 40 rows: 33 killed, 5 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
 | random fault test and random test, 32 seeds each on every build | 384 runs on the RTL before the five fixes above, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
 
 The RTL matched the reference model bit for bit (support, stop reason,
@@ -274,7 +281,7 @@ load-beside-jobs figures were measured on this release's RTL with a plain
 default build, and the study runs on the model alone.
 
 The coverage figures come from the four-core CI run below, and the mutant
-figure from a `make JOBS=2 mutants-ci` run after rows M33 to M37 were
+figure from a `make JOBS=2 mutants-ci` run after rows M38 to M42 were
 added. Ten
 rules of `dv/coverage/exclusions.txt` take out 19 points, each with its reason
 (elaboration-time functions, state defaults that no reachable state takes,
@@ -533,11 +540,11 @@ removed; with that rule gone, `make coverage` passed on that run's data
 and the whole run above passed. We did not time an 8-core run of this
 tree.
 
-With rows M33 to M37 added, `make JOBS=2 mutants-ci` alone passed in
-1,046 s on this tree, while a layout and other builds held the machine's
-eight cores (load average 16 to 25). The correlation array's unit copy took
-841 s of it to build. The new rows share the build-1 copy, and their two
-new unmutated runs (`scrub_rate` and `smoke`) took 24 CPU-seconds.
+With rows M38 to M42 added, `make JOBS=2 mutants-ci` alone passed in
+1,175 s on this tree, while a layout, a timing report and other builds held
+the machine's eight cores (load average 14 to 23). The correlation array's
+unit copy took 911 s of it to build. The new rows share the build-1 copy,
+and their one new unmutated run (`broadcast_row`) took 42 CPU-seconds.
 
 Most of the time goes to compiling the testbenches: the default build's
 C++ takes about 14 CPU-minutes and the correlation array's unit testbench

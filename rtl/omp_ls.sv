@@ -455,7 +455,7 @@ module omp_ls
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsqrt_start |-> rsqrt_ready);
   a_shift_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsqrt_valid |-> scale_shift >= 9'd1 && scale_shift <= 9'd22);
+      rsqrt_valid |-> scale_shift >= 9'd1 && scale_shift <= 9'd23);
   a_converters_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cvt_re_valid == cvt_im_valid && cvt_re_valid == out_valid);

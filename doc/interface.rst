@@ -234,7 +234,11 @@ Dictionary image
 A dictionary of M rows and N atoms is stored column-major at the load
 source, entry (m, n) at source + 4 * (n * M + m), I in bits 15:0 and Q in
 bits 31:16, 16-bit two's complement (Q1.15). Columns must have unit
-norm, which the engine does not check. A load reads ``ceil(M * N / 4)``
+norm, which the engine does not check. A dictionary with columns of
+another norm is a host error. The engine still runs every job on it as
+``numerics.rst`` defines, and each job completes with that result and
+never hangs, but the bounds stated there for unit-norm columns do not
+hold. A load reads ``ceil(M * N / 4)``
 beats and ignores the bytes past the (M * N)-th word. LOAD_CRC must hold
 zlib's CRC-32 of the image's M * N * 4 bytes in address order.
 

@@ -164,8 +164,8 @@ Q column and residual update
 The scale goes to the lanes as an 18-bit mantissa. With rs = ``1.G *
 2^Er``, ``rsm = rhu(1.G * 2^23, 7)``. If rsm equals 2^17 it becomes 2^16
 and Er rises by one. The shift is ``t = 17 - Er``. It lies between 1 and
-18 for unit-norm columns, and between 1 and 22 for other columns within
-the limits given at the end of this page.
+18 for unit-norm columns, and between 1 and 23 for any column (see the end
+of this page).
 
 1. ``q(n, m) = sat(rhu(xi(m) * rsm, t), 16)`` per component, written to
    the Q store.
@@ -244,15 +244,43 @@ Columns that are not unit-norm
 
 The interface requires unit-norm columns, and the engine does not check
 them. A column of another norm is still computed exactly as this page
-defines, so the model and the RTL agree on it bit for bit. A fetched
-column has s of at most 2^9 (M = 256 with every entry at full scale),
-which gives t = 22, and an MGS step raises s by no more than its rounding.
-The lanes apply every shift from 1 to 22 without loss.
+defines, so the model and the RTL agree on it bit for bit.
 
 The lane coefficients c1 and c2 have 16 fraction bits in 18, so a
 projection of magnitude 2 or more saturates. A column of norm above 2 that
 overlaps an earlier Q column is then only partly orthogonalized, and the
-bound on Q above does not hold for it. Once Q is that far from
-orthonormal, the reorthogonalization pass can raise s above the fetched
-column's. Only the saturation of xi then bounds s, below 2^11 (t = 23),
-and we have not shown whether a job can reach t = 23.
+bound on Q above does not hold for it.
+
+The Q scale shift lies between 1 and 23 for every job of legal shape, and
+a job can reach 23. We bound it from the widths above:
+
+- Every component of xi is saturated to 18 bits, so ``S <= M * 2^35`` and
+  ``s <= M * 2^3``, at most 2^11 at M = 256. An accepted s is positive,
+  so S is at least 1 and s at least 2^-32.
+- For s at most 2^11, ``1/sqrt(s)`` is at least ``1.41 * 2^-6``, far
+  above any error of the seed and the Newton steps, so Er is at least -6
+  and t at most 23. For s at least 2^-32, rs stays below 2^17 and t is at
+  least 1. We also ran every binary32 s between these ends through the
+  model's reciprocal square root and rounding of rsm. The shift runs
+  from 1 to 23 and is 23 exactly from s = 1024.0079 (``0x44800041``) up,
+  so a job needs M above 128 to reach it, and at M_MAX = 64 it stays
+  within 22.
+- A fetched column has components of at most 2^16, so s is at most 2M,
+  which is 2^9 (t = 22) at M = 256. An MGS step subtracts a clamped copy
+  of the column's projection on a Q column of norm 1, so it never raises
+  S by more than its rounding. Only the reorthogonalization pass can take
+  s to 2^10 and beyond.
+- The reorthogonalization pass subtracts every ``c2(j) * q(j)`` at once.
+  When Q is far from orthonormal, its Gram matrix has an eigenvalue far
+  above 2, and that sum can be much larger than xi, which then grows
+  until its components saturate.
+
+The test ``qshift_reach`` reaches t = 23 at M = 256 and K = 32. Its 32
+columns have norms of 10 to 14.2, and each repeats one pair of entries
+down its rows, so all of them lie in the two-dimensional space of those
+patterns. The 31 Q columns before the last pick then have a Gram matrix
+with an eigenvalue of about 29. The last column leaves the
+reorthogonalization pass with almost every component of xi saturated,
+s = 1928.6 and t = 23, which the RTL applies and the model matches. A
+search on the model over dictionaries of that kind found this case. The
+lanes apply every shift from 1 to 23 without loss.

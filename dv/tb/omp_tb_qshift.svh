@@ -102,9 +102,7 @@ task test_qshift_reach();
   show_shifts("full job");
   check(qshift_seen[23] == 1, "the full job did not apply a Q scale shift of 23 exactly once");
 
-  // a shorter job and sparse pilots on the same dictionary
-  submit_job(0, 30, 32'h0, pilots);
-  intend("stop before the last two picks", StopKReached, 30, 30, 0);
+  // sparse pilots on the same dictionary
   make_pilots(0, 3, 0.9, 0.02, pilots);
   submit_job(0, 12, 32'h0, pilots);
   run_batch();

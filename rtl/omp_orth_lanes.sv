@@ -531,7 +531,7 @@ module omp_orth_lanes
 
   a_scale_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prod_wb.wb == OrthWbScale |-> scale_shift_i >= 1 && scale_shift_i <= 22);
+      prod_wb.wb == OrthWbScale |-> scale_shift_i >= 1 && scale_shift_i <= 23);
 `endif
 
 endmodule

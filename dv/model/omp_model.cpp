@@ -31,7 +31,7 @@ const QuantityDef kQuantities[kQtyCount] = {
     {{"complex product", 37, false}, false, 0},
     {{"Q entry q", 16, true}, false, 0},
     {{"search shift sh", 31, false}, true, 0},
-    {{"scale shift t", 22, false}, true, 1},
+    {{"scale shift t", 23, false}, true, 1},
 };
 
 struct Cplx {

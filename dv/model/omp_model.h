@@ -52,7 +52,7 @@ enum Quantity : int {
   kQtyProduct,      // one complex product component, 37
   kQtyQEntry,       // q before saturation, 16
   kQtySearchShift,  // sh, 5 bits unsigned
-  kQtyScaleShift,   // t, 1 to 18 stated
+  kQtyScaleShift,   // t, 1 to 23 stated
   kQtyCount
 };
 

@@ -130,6 +130,7 @@ module omp_tb_top
     `include "omp_tb_lanesquare.svh"
     `include "omp_tb_renorm.svh"
     `include "omp_tb_rowcast.svh"
+    `include "omp_tb_qshift.svh"
     `include "omp_tb_hostrules.svh"
     `include "omp_tb_jobrules.svh"
 `endif
@@ -255,6 +256,7 @@ module omp_tb_top
       "kill_at_finish": env.test_kill_at_finish();
       "renorm_edges": env.test_renorm_edges();
       "broadcast_row": env.test_broadcast_row();
+      "qshift_reach": env.test_qshift_reach();
       // host rules: registers, loads, error log, interrupt, scrubber
       "reg_decode": env.test_reg_decode();
       "reg_pointers": env.test_reg_pointers();

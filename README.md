@@ -541,8 +541,10 @@ and the whole run above passed. We did not time an 8-core run of this
 tree.
 
 With rows M38 to M42 added, `make JOBS=2 mutants-ci` alone passed in
-1,175 s on this tree, while a layout, a timing report and other builds held
-the machine's eight cores (load average 14 to 23). The correlation array's
+1,175 s on this tree just before the Q scale shift assertion was widened to
+23, while a layout, a timing report and other builds held the machine's
+eight cores (load average 14 to 23). After that change only the five new
+rows were run again, with the same outcomes. The correlation array's
 unit copy took 911 s of it to build. The new rows share the build-1 copy,
 and their one new unmutated run (`broadcast_row`) took 42 CPU-seconds.
 

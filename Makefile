@@ -15,10 +15,12 @@ FULL_TESTS += refused_load_race burst_pilot_errors burst_load_errors burst_write
 FULL_TESTS += later_faults counter_saturation load_while_scrubbing
 FULL_TESTS += load_abort_drain load_status_after_start
 FULL_TESTS += scrub_multi_fatal watchdog_b2b_target
+FULL_TESTS += broadcast_row
 SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 LANES32_TESTS += fuzz-seed4
 LANES32_TESTS += load_refusal_timing slot_registers_not_valid
+LANES32_TESTS += broadcast_row
 # A run named <test>-seed<N> repeats a test of its build on seed N.
 SEED_RUNS := random-seed2
 # The random fault test runs on two fixed seeds.

@@ -129,6 +129,7 @@ module omp_tb_top
     `include "omp_tb_fullscale.svh"
     `include "omp_tb_lanesquare.svh"
     `include "omp_tb_renorm.svh"
+    `include "omp_tb_rowcast.svh"
     `include "omp_tb_hostrules.svh"
     `include "omp_tb_jobrules.svh"
 `endif
@@ -253,6 +254,7 @@ module omp_tb_top
       "wide_column": env.test_wide_column();
       "kill_at_finish": env.test_kill_at_finish();
       "renorm_edges": env.test_renorm_edges();
+      "broadcast_row": env.test_broadcast_row();
       // host rules: registers, loads, error log, interrupt, scrubber
       "reg_decode": env.test_reg_decode();
       "reg_pointers": env.test_reg_pointers();

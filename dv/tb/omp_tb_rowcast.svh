@@ -21,8 +21,8 @@ typedef struct {
   string name;
   int    kind;
   int    amount;
-  int    group_lanes;  // 0 when every group has the fault
-  int    group;
+  int    group_lanes;  // 0 when the select has no groups
+  int    group;        // -1 when every group has the fault
 } rowcast_fault_t;
 
 int rowcast_set_of[];  // per row, -1 when no set holds it
@@ -168,7 +168,7 @@ endtask
 
 // SELECT FAULTS
 function void rowcast_add_fault(string name, int kind, int amount, int group_lanes = 0,
-                                int group = 0);
+                                int group = -1);
   rowcast_fault_t fault;
   fault.name = name;
   fault.kind = kind;
@@ -197,8 +197,10 @@ function void rowcast_make_faults();
   rowcast_add_fault("fold - 1 wrapped", RowcastFoldWrap, -1);
   rowcast_add_fault("zero row", RowcastZero, 0);
 
-  // faults of one group's select
+  // faults of one group's select, and of every group's lane select
   foreach (sizes[s]) begin
+    rowcast_add_fault($sformatf("lane rotated in every group of %0d lanes", sizes[s]),
+                      RowcastGroupRotate, 1, sizes[s]);
     for (int unsigned group = 0; group < Cfg.lanes / sizes[s]; group++) begin
       string where;
       where = $sformatf(" in group %0d of %0d lanes", group, sizes[s]);
@@ -220,7 +222,7 @@ function int rowcast_source(rowcast_fault_t fault, int unsigned row, int unsigne
   folds = rowcast_folds();
   lane  = row % lanes;
   fold  = row / lanes;
-  if (fault.group_lanes != 0 && lane / fault.group_lanes != fault.group) return row;
+  if (fault.group >= 0 && lane / fault.group_lanes != fault.group) return row;
   case (fault.kind)
     RowcastLaneXor: lane = lane ^ fault.amount;
     RowcastLaneAdd: lane = (lane + fault.amount + lanes) % lanes;

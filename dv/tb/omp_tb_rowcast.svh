@@ -5,7 +5,7 @@
 // set broadcasts its own element, and a row that broadcasts zero or another set's element
 // hands the search to a leave-one-out atom or to another set's atom.
 localparam int unsigned RowcastEdgeLanes = 16;  // lanes at each end of the array
-localparam int unsigned RowcastSetRows = 16;
+localparam int unsigned RowcastSetRows = 32;
 localparam real RowcastAmplitude = 0.6;
 
 // fault kinds of the select
@@ -21,8 +21,8 @@ typedef struct {
   string name;
   int    kind;
   int    amount;
-  int    group_lanes;  // 0 when every group has the fault
-  int    group;
+  int    group_lanes;  // 0 when the select has no groups
+  int    group;        // -1 when every group has the fault
 } rowcast_fault_t;
 
 int rowcast_set_of[];  // per row, -1 when no set holds it
@@ -73,31 +73,41 @@ function bit rowcast_fits(int unsigned row, int unsigned set, int unsigned m);
   return 1'b1;
 endfunction
 
-// Each row goes to the smallest set it fits, and a row that fits none opens a new set.
+// Each row goes to the smallest set it fits. When a row fits none, the rows are dealt again
+// over one more set, so the sets stay about equal.
 function void rowcast_partition(int unsigned m);
   int unsigned sets;
+  bit dealt;
   rowcast_set_of = new[m];
-  foreach (rowcast_set_of[row]) rowcast_set_of[row] = -1;
-  rowcast_rows = 0;
+  rowcast_rows   = 0;
   for (int unsigned row = 0; row < m; row++) if (rowcast_edge_lane(row % Cfg.lanes)) rowcast_rows++;
   sets = (rowcast_rows + RowcastSetRows - 1) / RowcastSetRows;
-  rowcast_set_size.delete();
-  repeat (sets) rowcast_set_size.push_back(0);
 
-  for (int unsigned row = 0; row < m; row++) begin
-    int best;
-    if (!rowcast_edge_lane(row % Cfg.lanes)) continue;
-    best = -1;
-    foreach (rowcast_set_size[set])
-    if (rowcast_fits(row, set, m) && (best < 0 || rowcast_set_size[set] < rowcast_set_size[best]))
-      best = set;
-    if (best < 0) begin
-      best = rowcast_set_size.size();
-      rowcast_set_size.push_back(0);
+  do begin
+    dealt = 1'b1;
+    foreach (rowcast_set_of[row]) rowcast_set_of[row] = -1;
+    rowcast_set_size.delete();
+    repeat (sets) rowcast_set_size.push_back(0);
+    for (int unsigned row = 0; row < m && dealt; row++) begin
+      int best;
+      if (!rowcast_edge_lane(row % Cfg.lanes)) continue;
+      best = -1;
+      foreach (rowcast_set_size[set])
+      if (rowcast_fits(row, set, m) && (best < 0 || rowcast_set_size[set] < rowcast_set_size[best]))
+        best = set;
+      if (best < 0) dealt = 1'b0;
+      else begin
+        rowcast_set_of[row] = best;
+        rowcast_set_size[best]++;
+      end
     end
-    rowcast_set_of[row] = best;
-    rowcast_set_size[best]++;
-  end
+    if (!dealt) sets++;
+  end while (!dealt);
+
+  // a leave-one-out atom needs a second row
+  foreach (rowcast_set_size[set])
+  check(rowcast_set_size[set] >= 2, $sformatf(
+        "broadcast row: set %0d has %0d rows", set, rowcast_set_size[set]));
 endfunction
 
 // DICTIONARY
@@ -143,8 +153,8 @@ task rowcast_dictionary(int unsigned m);
     for (int unsigned drop = 0; drop <= m; drop++) begin
       real scale;
       if (drop < m && rowcast_set_of[drop] != set) continue;
-      scale = drop < m ? 1.0 / $sqrt(energy - re[drop] * re[drop] - im[drop] * im[drop]) :
-          1.0 / $sqrt(energy);
+      scale = drop < m ? energy - re[drop] * re[drop] - im[drop] * im[drop] : energy;
+      scale = scale > 0.0 ? 1.0 / $sqrt(scale) : 0.0;
       for (int unsigned row = 0; row < m; row++)
       words[atom*m+row] = rowcast_set_of[row] == set && row != drop ?
           {q15(scale * im[row]), q15(scale * re[row])} : 32'd0;
@@ -158,7 +168,7 @@ endtask
 
 // SELECT FAULTS
 function void rowcast_add_fault(string name, int kind, int amount, int group_lanes = 0,
-                                int group = 0);
+                                int group = -1);
   rowcast_fault_t fault;
   fault.name = name;
   fault.kind = kind;
@@ -187,8 +197,10 @@ function void rowcast_make_faults();
   rowcast_add_fault("fold - 1 wrapped", RowcastFoldWrap, -1);
   rowcast_add_fault("zero row", RowcastZero, 0);
 
-  // faults of one group's select
+  // faults of one group's select, and of every group's lane select
   foreach (sizes[s]) begin
+    rowcast_add_fault($sformatf("lane rotated in every group of %0d lanes", sizes[s]),
+                      RowcastGroupRotate, 1, sizes[s]);
     for (int unsigned group = 0; group < Cfg.lanes / sizes[s]; group++) begin
       string where;
       where = $sformatf(" in group %0d of %0d lanes", group, sizes[s]);
@@ -210,7 +222,7 @@ function int rowcast_source(rowcast_fault_t fault, int unsigned row, int unsigne
   folds = rowcast_folds();
   lane  = row % lanes;
   fold  = row / lanes;
-  if (fault.group_lanes != 0 && lane / fault.group_lanes != fault.group) return row;
+  if (fault.group >= 0 && lane / fault.group_lanes != fault.group) return row;
   case (fault.kind)
     RowcastLaneXor: lane = lane ^ fault.amount;
     RowcastLaneAdd: lane = (lane + fault.amount + lanes) % lanes;

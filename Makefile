@@ -19,6 +19,7 @@ SHORT_TESTS := smoke random
 LANES32_TESTS := capacity
 LANES32_TESTS += fuzz-seed4
 LANES32_TESTS += load_refusal_timing slot_registers_not_valid
+LANES32_TESTS += kill_across_handoff reset_across_handoff
 # A run named <test>-seed<N> repeats a test of its build on seed N.
 SEED_RUNS := random-seed2
 # The random fault test runs on two fixed seeds.

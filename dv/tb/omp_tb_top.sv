@@ -131,6 +131,7 @@ module omp_tb_top
     `include "omp_tb_renorm.svh"
     `include "omp_tb_hostrules.svh"
     `include "omp_tb_jobrules.svh"
+    `include "omp_tb_bcastreview.svh"
 `endif
   endclass
 
@@ -253,6 +254,8 @@ module omp_tb_top
       "wide_column": env.test_wide_column();
       "kill_at_finish": env.test_kill_at_finish();
       "renorm_edges": env.test_renorm_edges();
+      "kill_across_handoff": env.test_kill_across_handoff();
+      "reset_across_handoff": env.test_reset_across_handoff();
       // host rules: registers, loads, error log, interrupt, scrubber
       "reg_decode": env.test_reg_decode();
       "reg_pointers": env.test_reg_pointers();

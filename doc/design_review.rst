@@ -484,3 +484,142 @@ row   failing case                                    severity  fix             
                                                                 LANES:1 select, which copies would not
                                                                 shorten.
 ====  ==============================================  ========  ==========================================  ==========================================
+
+Review of the broadcast row pipeline
+------------------------------------
+
+The broadcast row is now selected in three registered stages per group of
+eight slices and issued four cycles ahead of the op. The operand selects,
+fold, write-back kind and c2 column come from the slot pipe one stage
+early and are registered per group with the squash, the pilot row and M
+are registered per group one cycle after the pilot buffer, and the
+coefficients, the scale and the Q scale shift have copies per group. This
+review was made apart from the change's writing, from the requirements,
+the architecture, ``microarchitecture.rst`` (orthogonalizer lanes, the
+renormalization sweep, the broadcast row and the sequencer's slot pipe),
+``numerics.rst`` and ``interface.rst``. It did not read the RTL bodies.
+No case below fails on the change. Row 13 is a figure of the README that
+the change leaves stale.
+
+We worked these cases through cycle by cycle: a squash of the slot pipe
+while rows are in the row stages, a kill, an abort or a reset while the
+row select, the operand copies, the c2 bypass or the pilot copies are in
+flight, the first search row after E0 and after each update program, the
+last row of a fold, M not a multiple of LANES, the packed last group,
+back-to-back jobs whose next pilots load while the previous job's last
+rows are in flight, the group copies of the Q scale shift, the
+coefficients and M, and the cycle figure.
+
+Two tests were added for these cases, both on build 1 in ``make test``.
+Each runs job A (slot 0, M = 37, N = 40, K = 2) and behind it job B
+(slot 1, M = 13, N = 36, K = 2) with a fixed read latency, so that every
+round repeats the timing of a calibration round, and writes nonzero words
+after each job's pilots.
+
+- ``kill_across_handoff`` aborts A one cycle apart over 49 cycles across
+  the end of its run and B's start, and then aborts B every second cycle
+  over its pilot load, E0 and first search with job C behind it. Whether
+  a kill of A came before or after the hand-off is read from B's result
+  write, which a kill on the array delays by its drain. The counts of
+  kills that met a search come from the testbench's probes of the
+  sequencer and are only reported. It took 27 s (4,515 checks).
+- ``reset_across_handoff`` resets the block at 17 points 3 cycles apart
+  across the same hand-off, each followed by A and B. It took 17 s (1,965
+  checks).
+
+``kill_across_handoff`` passed on seeds 1 to 3 and ``reset_across_handoff``
+on seed 1, both on build 1. ``smoke``, ``back_to_back``,
+``abort_backsub``, ``abort_running``, ``zero_pilots`` and ``shapes`` also
+passed on seed 1 of build 1. The default build's tests, ``make lint``,
+``make elab``, ``make coverage``, the synthesis and the other builds were
+not run for this review.
+
+====  ==============================================  ========  ==========================================  ==========================================
+row   failing case                                    severity  fix                                         covering test or run
+====  ==============================================  ========  ==========================================  ==========================================
+1     A stop verdict or a kill squashes the slot      serious   None needed. A row is read only by the B    Every job that stops on a verdict, since
+      pipe while rows are in the three row stages,              operand select of its own slot, four        its speculative search has rows in flight.
+      and a later op takes a stale row.                         cycles after its issue. The squash removes  ``kill_across_handoff`` on build 1: 18
+                                                                the slots in slot stages 2 to 4, so the B   kills of A on the array one cycle apart, 7
+                                                                select of a row in the row stages never     of them in its search, and 16 kills of B,
+                                                                comes, and every later search row brings    11 of them in its search, each followed by
+                                                                its own row through the stages.             jobs checked against the model.
+2     The previous job is killed in its back          serious   None needed. Only a stop verdict or a kill  ``kill_across_handoff``: 31 kills of A one
+      substitution while the next job's pilots pass             of the array job squashes the slot pipe,    cycle apart from the hand-off on, each A
+      the pilot copies, its E0 DOT runs or its first            and the command's squash is that squash.    ABORTED, and B checked against the model
+      rows are in the row stages, and the kill                                                              with its result write at the cycle of the
+      squashes the next job's slots.                                                                        run without an abort, so no slot of B was
+                                                                                                            dropped.
+3     A reset lands while rows are in the row         serious   None needed. ``a_group_copies_agree``       ``reset_across_handoff`` on build 1: 17
+      stages, the operand or pilot copies are loaded            compares every control copy with its        resets 3 cycles apart, from 18 cycles
+      or a c2 bypass is taken, and a copy left from             shared value in every cycle, the first      before the hand-off to 30 after it, each
+      before the reset acts on the next job.                    after a reset too. The row stages and the   followed by A and B checked against the
+                                                                coefficient copies hold data that only      model, with A's result write at the cycle
+                                                                their own slot reads, and no slot outlives  of a clean start.
+                                                                a reset.
+4     The first search after E0 or after an update    serious   None needed. With ``renorm`` in cycle t,    ``a_row_renormalized`` (no slack, as
+      program reads a row before its fold is                    fold f is shifted in cycle t + f. The       ``microarchitecture.rst`` states) in every
+      shifted, since the row is now read three                  first row is read in cycle t + 1, a row of  top-level test, at every search after an
+      cycles ahead of the op.                                   fold f no earlier than t + 1 + f * LANES,   energy. The new tests run two such
+                                                                and an ``OrthBRbFold`` operand of the       searches a job and a third that the
+                                                                packed group reads fold f in cycle t + 3 +  verdict squashes.
+                                                                f or later, because the search starts one
+                                                                cycle later than before.
+5     A search crosses the last row of a fold, or M   serious   None needed. Stage 1 decodes one row index  The new tests at M = 37 (5 rows in the
+      is not a multiple of LANES, and the group                 a cycle into each group's hit flag, fold    second fold) and M = 13 on 32 lanes, and
+      registers of stage 1 send the row to the wrong            and lane in group. Exactly one group holds  ``shapes`` on build 1.
+      group or none.                                            row m, group (m mod LANES) / 8, and the OR
+                                                                over the groups passes it. Rows at or
+                                                                above M are never issued.
+6     The packed last group's ``DOT_SEARCH`` follows  minor     None needed. ``DOT_SEARCH`` takes           N = 40 and N = 36 in the new tests (8 and
+      the last full group and takes the stale row               ``OrthBRbFold`` through the operand         4 packed atoms), ``shapes`` on build 1.
+      register.                                                 copies, and no B select of it reads the
+                                                                row register.
+7     A reorthogonalization coefficient c2(j) is      serious   None needed. The select at slot stage 4     B (M = 13, one fold, K = 2) in both new
+      written in the cycle its first MAC's column is            with the same-cycle bypass sees every       tests, coefficients and Q bit-exact, and
+      selected, now one stage earlier, and the MAC              write up to the cycle before the operand    every test with M at most LANES and K of 2
+      takes the old c2(j).                                      stage, as the old select at the operand     or more.
+                                                                stage did. With one fold the DOTs and MACs
+                                                                both take one column a cycle, so the
+                                                                bypass can serve every column.
+8     The pilot row reaches the residual one cycle    serious   None needed. The E0 DOT's ``OrthARm`` and   B (M = 13, one fold, four pilot rows) in
+      later, and the E0 DOT of a one-fold job reads             ``OrthBRm`` operands take the slice's next  the new tests, ``shapes`` (M of 1) on
+      its fold before the last pilot row is in.                 state, which holds the last row. With more  build 1.
+                                                                folds the fold of the last row is read F -
+                                                                1 cycles later.
+9     Jobs of different M follow each other, and the  serious   None needed. M is copied with the pilot     The new tests alternate M = 37 and 13,
+      new job's pilot load cuts its rows at the M of            row, so each job's pilot load cuts its      both with three words after the last pilot
+      the job before, so words after its last pilot             rows at its own M.                          in its beat, and write nonzero words after
+      reach the residual.                                                                                   every job's pilots. E0 and every result
+                                                                                                            matched the model.
+10    The next job's pilots load while the previous   minor     None needed. A row in the stages only       Every round of the new tests (A stops on K
+      job's squashed rows are still in the row                  reads the residual, and its value is        inside its speculative search and B's
+      stages.                                                   dropped. The pilot write comes in slot      pilots follow), ``back_to_back`` on build
+                                                                stage 5 of a slot issued after the squash.  1. Whether B's first pilot write came
+                                                                                                            within three cycles of A's squash was not
+                                                                                                            observed.
+11    A group copy of the scale, the Q scale shift    serious   None needed. The scale and the shift are    ``a_coef_copies_agree`` and the model's
+      or a coefficient is taken a cycle after the               written at the pivot result 5 or more       coefficients and Q in every top-level
+      shared value and misses its first use.                    cycles before the first ``OrthWbScale``     test.
+                                                                reads them in the runs counted for row 9
+                                                                of the group copies review, so even a copy
+                                                                one cycle late is in time.
+                                                                ``a_coef_copies_agree`` compares each
+                                                                coefficient copy in the cycles it is used,
+                                                                and a late MGS coefficient would change
+                                                                every job of K of 2 or more.
+12    The change puts ``cycle_target`` at 11,461      minor     None needed. At K = 16 the plan adds 16     A probe on the RTL before and after the
+      cycles a job, from 11,445, with one cycle                 cycles a job: one after E0 and one after    change, outside the repository, on build 1
+      after E0 and one per update program.                      each of the 15 update programs that a       (M = 128, N = 512, K = 16, read latency
+                                                                search follows. The 16th update program's   20, three jobs behind one doorbell):
+                                                                search is speculative and the K_REACHED     37,565 and 37,581 cycles between result
+                                                                verdict squashes it, so its later start     writes, and the first job's result write
+                                                                moves nothing. 11,445 + 16 = 11,461, which  16 cycles later, so the job start adds no
+                                                                leaves 1,039 cycles (8.3 %) under 12,500.   cycle. ``cycle_target`` on build 0 was not
+                                                                                                            run.
+13    The README gives 11,445 cycles a job for        minor     Open. Rerun both on build 0 and enter the   ``cycle_target`` on build 0 in ``make
+      ``cycle_target`` and 11,444 for the jobs of               new figures in the README.                  test``, ``make load-beside-jobs``.
+      ``make load-beside-jobs``. Both were measured
+      before this change, which adds 16 cycles a job
+      (row 12).
+====  ==============================================  ========  ==========================================  ==========================================

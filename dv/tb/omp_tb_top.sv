@@ -133,6 +133,7 @@ module omp_tb_top
     `include "omp_tb_rowcast.svh"
     `include "omp_tb_hostrules.svh"
     `include "omp_tb_jobrules.svh"
+    `include "omp_tb_bcastreview.svh"
 `endif
   endclass
 
@@ -257,6 +258,8 @@ module omp_tb_top
       "renorm_edges": env.test_renorm_edges();
       "qshift_reach": env.test_qshift_reach();
       "broadcast_row": env.test_broadcast_row();
+      "kill_across_handoff": env.test_kill_across_handoff();
+      "reset_across_handoff": env.test_reset_across_handoff();
       // host rules: registers, loads, error log, interrupt, scrubber
       "reg_decode": env.test_reg_decode();
       "reg_pointers": env.test_reg_pointers();

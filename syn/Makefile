@@ -15,14 +15,19 @@ MAKEOVERRIDES :=
 
 # Every report must hold these sections and lines, each line with a number after its label.
 # The block run adds the whole block's figures.
-SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'worst setup path detail WC' \
-	'hold BC' 'worst hold paths BC' 'reset' 'end'
+SECTIONS := 'cells' 'setup WC' 'worst setup paths WC' 'setup start points WC' \
+	'worst setup path detail WC' 'hold BC' 'worst hold paths BC' 'hold start points BC' 'reset' 'end'
 GROUP_LINES := 'cells|standard cells' 'cells|standard cell area' 'cells|macros' \
-	'setup|reg2reg' 'setup|in2reg' 'setup|reg2out' 'hold|reg2reg' 'hold|in2reg' 'hold|reg2out'
-BLOCK_SECTIONS := 'block cells' 'block setup WC' 'block hold BC' 'block worst setup paths WC'
+	'setup|reg2reg' 'setup|in2reg' 'setup|reg2out' 'hold|reg2reg' 'hold|in2reg' 'hold|reg2out' \
+	'setup start points|failing start points' 'setup start points|start points listed' \
+	'hold start points|failing start points' 'hold start points|start points listed'
+BLOCK_SECTIONS := 'block cells' 'block setup WC' 'block hold BC' 'block worst setup paths WC' \
+	'block setup start points WC' 'block hold start points BC'
 BLOCK_LINES := 'block cells|standard cells' 'block cells|standard cell area' 'block cells|macros' \
 	'block cells|total area' 'block setup|reg2reg' 'block setup|in2reg' 'block setup|reg2out' \
-	'block hold|reg2reg' 'block hold|in2reg' 'block hold|reg2out'
+	'block hold|reg2reg' 'block hold|in2reg' 'block hold|reg2out' \
+	'block setup start points|failing start points' 'block setup start points|start points listed' \
+	'block hold start points|failing start points' 'block hold start points|start points listed'
 
 # SAT-based resource sharing did not finish on the full design in 45 minutes, so the
 # flow's own synthesis script runs with SHARE off, from a copy made in the work folder.
@@ -69,8 +74,11 @@ define report_run
 	@rm -f $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt
 	$(call flow_step,$(1),$(2),report,$(3) RUN_SCRIPT=$(SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=omp_report run)
 	@$(call report_check,$(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt,$(SECTIONS) $(4),$(GROUP_LINES) $(5))
-	@awk '/^== worst setup path detail/ || /^== worst hold paths/ { skip = 1 } \
-	  /^== hold/ || /^== block/ || /^== reset/ { skip = 0 } !skip' $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt
+	@$(call start_check,$(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt)
+	@awk '/^== / { skip = 0; rows = 0; starts = / start points /; } \
+	  /^== worst setup path detail/ || /^== worst hold paths/ { skip = 1 } \
+	  starts && /^ *-?[0-9.]+ +[0-9]+  / && ++rows > 20 { next } !skip' \
+	  $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt
 	@echo "report: $(WORK)/reports/asap7/$(1)/$(2)/omp_synth.rpt"
 endef
 
@@ -86,6 +94,35 @@ report_check = rpt=$(1); status=0; \
 	    END { exit !found }' $$rpt 2>/dev/null || { echo "no $${g\#*|} in report section $${g%|*}"; status=1; }; \
 	done; \
 	[ $$status = 0 ]
+
+# A start point section must hold as many rows as it says it lists, as many failing rows as
+# it counts failing start points, and at least one row where its slack section has a reg2reg
+# path. Its worst slack and failing endpoints must match those of the reg2reg group, and its
+# search must have run to the end.
+start_check = awk '/^== / { section = substr($$0, 4); \
+	    if (section ~ / start points (WC|BC)$$/) starts[section] = 1; next } \
+	  section in starts && /^ *-?[0-9]+\.[0-9] +[0-9]+  [^ ]+ -> [^ ]+/ { \
+	    rows[section]++; if ($$2 > 0) failing[section]++; next } \
+	  section in starts && index($$0, "start points listed: ") == 1 { listed[section] = $$4 } \
+	  section in starts && index($$0, "failing start points: ") == 1 { claimed[section] = $$4 } \
+	  section in starts && index($$0, "worst slack: ") == 1 { worst[section] = ($$3 == $$6) } \
+	  section in starts && index($$0, "failing endpoints: ") == 1 { ends[section] = ($$3 + 0 == $$5 + 0) } \
+	  section in starts && index($$0, "search stopped") == 1 { stopped[section] = 1 } \
+	  /^reg2reg: -?[0-9.]+ ps/ { paths[section] = 1 } \
+	  END { for (s in starts) { base = s; sub(/ start points/, "", base); \
+	    if (!(s in listed) || rows[s] + 0 != listed[s]) { \
+	      printf "report section %s lists %s start points but holds %d rows\n", s, listed[s], rows[s]; bad = 1 } \
+	    if (!(s in claimed) || failing[s] + 0 != claimed[s]) { \
+	      printf "report section %s counts %s failing start points but holds %d failing rows\n", \
+	        s, claimed[s], failing[s]; bad = 1 } \
+	    if (paths[base] && rows[s] + 0 == 0) { \
+	      printf "report section %s holds no start point, though %s has reg2reg paths\n", s, base; bad = 1 } \
+	    if (paths[base] && !worst[s]) { \
+	      printf "report section %s does not give the worst slack of %s\n", s, base; bad = 1 } \
+	    if (paths[base] && !ends[s]) { \
+	      printf "report section %s does not cover the failing endpoints of %s\n", s, base; bad = 1 } \
+	    if (stopped[s]) { printf "report section %s stopped its search early\n", s; bad = 1 } } \
+	  exit bad }' $(1)
 
 # Each repeated module is synthesized and timed alone, and leaves a timing model per corner.
 # The rest of the block is synthesized with them as black boxes and timed whole in OpenSTA

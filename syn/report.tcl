@@ -43,6 +43,7 @@ if {[info exists ::env(OMP_WRITE_MODEL)]} {
 
 set report $::env(REPORTS_DIR)/omp_synth.rpt
 set path_count [expr {[info exists ::env(OMP_PATHS)] ? $::env(OMP_PATHS) : 10}]
+set failing_slack -0.001
 
 proc emit {text} {
   upvar #0 report report
@@ -132,7 +133,7 @@ foreach {name from to} $groups {
 
 # Worst slack of a group and its count of failing endpoints, or nothing without a path.
 proc group_slack {delay scene name} {
-  upvar #0 group_names group_names
+  upvar #0 group_names group_names failing_slack failing_slack
   if {[lsearch -exact $group_names $name] < 0} {
     return {}
   }
@@ -143,7 +144,7 @@ proc group_slack {delay scene name} {
   }
   set worst [get_property [lindex $ends 0] slack]
   set failing [find_timing_paths -path_delay $delay -scenes $scene -path_group $name \
-    -group_path_count 100000 -endpoint_path_count 1 -slack_max -0.001]
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max $failing_slack]
   return [list $worst [llength $failing]]
 }
 
@@ -173,6 +174,190 @@ proc emit_paths {delay scene count} {
   }
 }
 
+# START POINTS
+# The worst reg2reg path of each start point and its count of failing endpoints, so a
+# failing broadcast shows once however many endpoints it drives. The slack on a register's
+# output pins bounds every path from it, so registers are timed one at a time with -from,
+# lowest bound first, until every register that can fail and the start_count worst are done.
+# A macro or a repeated module's model is one start point, like a flop.
+set start_count [expr {[info exists ::env(OMP_START_POINTS)] ? $::env(OMP_START_POINTS) : 20}]
+
+# With 16,904 failing endpoints on the 32-lane shell a search took 0.2 to 0.7 s, so the
+# search stops after this many registers and the report says so, which fails the target.
+set start_searches [expr {[info exists ::env(OMP_START_SEARCHES)] ? $::env(OMP_START_SEARCHES) : 5000}]
+
+# Pin slack and path slack differ in the last digits, so a bound is taken this loosely (ps).
+# A start point within it of the last one listed counts as a tie and may be left out, which
+# keeps hundreds of equal bank address registers from being timed one by one.
+set bound_margin 0.05
+
+# Rows of start point, end point, slack and failing endpoints, worst first: every failing
+# start point, and others up to start_count.
+proc start_points {delay scene name} {
+  upvar #0 start_count count failing_slack failing_slack bound_margin margin \
+    start_searches limit
+  upvar 1 searched searched registers registers covered covered stopped stopped
+  array set bound {}
+  array set object {}
+  foreach pin [all_registers -output_pins] {
+    set slack [get_property $pin [expr {$delay eq "max" ? "slack_max" : "slack_min"}]]
+    if {![string is double -strict $slack]} {
+      continue
+    }
+    set instance [get_cells -of_objects $pin]
+    set register [get_full_name $instance]
+    if {![info exists bound($register)] || $slack < $bound($register)} {
+      set bound($register) $slack
+      set object($register) $instance
+    }
+  }
+  set order {}
+  foreach register [array names bound] {
+    lappend order [list $register $bound($register)]
+  }
+  set registers [llength $order]
+
+  # Every failing path ends on one of the group's failing endpoints, and -to them spares
+  # each register's search a visit to every endpoint of the design.
+  set ends {}
+  foreach path [find_timing_paths -path_delay $delay -scenes $scene -path_group $name \
+                  -group_path_count 1000000 -endpoint_path_count 1 -slack_max $failing_slack] {
+    lappend ends [get_property $path endpoint]
+  }
+
+  set rows {}
+  set searched 0
+  set stopped 0
+  array set failing_ends {}
+  foreach entry [lsort -real -index 1 $order] {
+    lassign $entry register lowest
+    set may_fail [expr {[llength $ends] > 0 && $lowest - $margin <= $failing_slack}]
+    set may_rank [expr {[llength $rows] < $count
+                        || $lowest + $margin < [lindex $rows [expr {$count - 1}] 2]}]
+    if {!$may_fail && !$may_rank} {
+      break
+    }
+    if {$searched >= $limit} {
+      set stopped 1
+      break
+    }
+    incr searched
+    set from $object($register)
+    set paths {}
+    if {$may_fail} {
+      set paths [find_timing_paths -from $from -to $ends -path_delay $delay -scenes $scene \
+        -path_group $name -group_path_count 1000000 -endpoint_path_count 1 -slack_max $failing_slack]
+    }
+    set failing [llength $paths]
+    if {$failing == 0} {
+      if {!$may_rank} {
+        continue
+      }
+      set paths [find_timing_paths -from $from -path_delay $delay -scenes $scene \
+        -path_group $name -group_path_count 1 -endpoint_path_count 1]
+    }
+    set worst {}
+    foreach path $paths {
+      set slack [get_property $path slack]
+      if {$failing > 0} {
+        set failing_ends([get_full_name [get_property $path endpoint]]) 1
+      }
+      if {$worst eq {} || $slack < [lindex $worst 2]} {
+        set worst [list [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $path endpoint]] $slack $failing]
+      }
+    }
+    if {$worst ne {}} {
+      set rows [lsort -real -index 2 [lappend rows $worst]]
+    }
+  }
+  set covered [array size failing_ends]
+  return [lrange $rows 0 [expr {max($count, [count_failing_rows $rows]) - 1}]]
+}
+
+proc slack_value {slack} {
+  return [expr {$slack eq {} ? "none" : [format "%.1f" $slack]}]
+}
+
+proc start_row {row {note ""}} {
+  lassign $row start end slack count_failing
+  return [string trimright [format "%9.1f %8d  %s -> %s  %s" $slack $count_failing $start $end $note]]
+}
+
+proc count_failing_rows {rows} {
+  set count 0
+  foreach row $rows {
+    if {[lindex $row 3] > 0} {
+      incr count
+    }
+  }
+  return $count
+}
+
+array set start_result {}
+array set start_covered {}
+
+proc emit_start_points {delay scene} {
+  upvar #0 group_names group_names start_result start_result group_result group_result \
+    start_covered start_covered
+  if {[lsearch -exact $group_names reg2reg] < 0} {
+    set start_result($delay) {}
+    set start_covered($delay) 0
+    emit "-- reg2reg: no paths"
+    emit "failing start points: 0"
+    emit "start points listed: 0"
+    return
+  }
+  set rows [start_points $delay $scene reg2reg]
+  set start_result($delay) $rows
+  set start_covered($delay) $covered
+  emit "-- reg2reg, worst path of each start point"
+  emit "registers timed alone: $searched of $registers"
+  if {$stopped} {
+    emit "search stopped at $searched registers, so start points may be missing"
+  }
+
+  # Both searches must agree on the group's worst slack and its failing endpoints.
+  lassign $group_result($delay,reg2reg) group_worst group_failing
+  set worst [expr {[llength $rows] > 0 ? [lindex $rows 0 2] : {}}]
+  emit [format "worst slack: %s ps, group %s ps" [slack_value $worst] [slack_value $group_worst]]
+  emit [format "failing endpoints: %d, group %d" $covered [expr {$group_failing + 0}]]
+  emit "failing start points: [count_failing_rows $rows]"
+  emit "start points listed: [llength $rows]"
+  emit "    slack  failing  start point -> end point"
+  foreach row $rows {
+    emit [start_row $row]
+  }
+}
+
+# The rows of one start point section of another report. A report without the section
+# stops this run, so the block report lacks its end and fails its check.
+proc report_start_rows {path title} {
+  set rows {}
+  set covered 0
+  set section ""
+  set found 0
+  set source [open $path]
+  while {[gets $source line] >= 0} {
+    if {[string match "== *" $line]} {
+      set section $line
+      if {$line eq $title} {
+        set found 1
+      }
+    } elseif {$section eq $title
+              && [regexp {^\s*(-?[0-9.]+)\s+([0-9]+)\s+(\S+) -> (\S+)} $line -> slack count start end]} {
+      lappend rows [list $start $end $slack $count]
+    } elseif {$section eq $title} {
+      regexp {^failing endpoints: ([0-9]+),} $line -> covered
+    }
+  }
+  close $source
+  if {!$found} {
+    error "no section $title in $path"
+  }
+  return [list $rows $covered]
+}
+
 # SETUP AT THE SLOW CORNER
 emit "== setup WC"
 emit_groups max WC
@@ -180,6 +365,9 @@ emit [format "total negative slack: %.1f ps" [sta::total_negative_slack -max -sc
 
 emit "== worst setup paths WC"
 emit_paths max WC $path_count
+
+emit "== setup start points WC"
+emit_start_points max WC
 
 emit "== worst setup path detail WC"
 report_checks -path_delay max -scenes WC -format full -group_path_count 2 -digits 1 >> $report
@@ -191,6 +379,9 @@ emit_groups min BC
 
 emit "== worst hold paths BC"
 emit_paths min BC 5
+
+emit "== hold start points BC"
+emit_start_points min BC
 
 # WHOLE BLOCK
 # The block holds the shell's own cells and every instance of each repeated module, taken
@@ -243,6 +434,9 @@ if {[array size model_figures] > 0} {
           }
         }
       }
+      if {$name eq "reg2reg"} {
+        set block_reg2reg($delay) $slack
+      }
       if {[llength $slack] == 0} {
         emit "$name: none"
       } else {
@@ -272,6 +466,44 @@ if {[array size model_figures] > 0} {
       }
     }
     close $source
+  }
+
+  # Start points of this run and of each repeated module's own run, where a module's start
+  # point stands once for all its instances.
+  foreach {delay title scene} {max setup WC min hold BC} {
+    set rows {}
+    foreach row $start_result($delay) {
+      lappend rows [concat $row [list ""]]
+    }
+    set all_failing [count_failing_rows $start_result($delay)]
+    set all_ends $start_covered($delay)
+    foreach {name module_report} $::env(OMP_MODEL_REPORTS) {
+      set note "($name own run, each of $instances($name) instances)"
+      lassign [report_start_rows $module_report "== $title start points $scene"] module_rows covered
+      foreach row $module_rows {
+        lappend rows [concat $row [list $note]]
+        if {[lindex $row 3] > 0} {
+          incr all_failing $instances($name)
+        }
+      }
+      incr all_ends [expr {$covered * $instances($name)}]
+    }
+    set rows [lsort -real -index 2 $rows]
+    set failing_rows [count_failing_rows $rows]
+    set rows [lrange $rows 0 [expr {max($start_count, $failing_rows) - 1}]]
+    lassign $block_reg2reg($delay) block_worst block_failing
+    emit "== block $title start points $scene"
+    emit "-- reg2reg of this run and of each repeated module's own run"
+    emit [format "worst slack: %s ps, block %s ps" [slack_value [lindex $rows 0 2]] \
+      [slack_value $block_worst]]
+    emit [format "failing endpoints: %d, block %d" $all_ends [expr {$block_failing + 0}]]
+    emit "failing start points: $failing_rows"
+    emit "failing start points over all instances: $all_failing"
+    emit "start points listed: [llength $rows]"
+    emit "    slack  failing  start point -> end point"
+    foreach row $rows {
+      emit [start_row [lrange $row 0 3] [lindex $row 4]]
+    }
   }
 }
 

@@ -49,7 +49,7 @@ MODEL_DIR     := $(WORK)/models/$(VARIANT)
 RESULTS        = $(WORK)/results/asap7/$(1)/$(2)
 STA           ?= $(shell command -v sta)
 
-.PHONY: synth synth-shell synth-block synth-linked link synth-unit ram-check clean
+.PHONY: synth synth-shell synth-block synth-linked link synth-unit ram-check check-report clean
 
 # SYNTHESIS AND TIMING
 $(SYNTH_SCRIPT): $(FLOW_HOME)/scripts/synth.tcl
@@ -123,6 +123,14 @@ start_check = awk '/^== / { section = substr($$0, 4); \
 	      printf "report section %s does not cover the failing endpoints of %s\n", s, base; bad = 1 } \
 	    if (stopped[s]) { printf "report section %s stopped its search early\n", s; bad = 1 } } \
 	  exit bad }' $(1)
+
+# The same checks on a report given by hand, with BLOCK_REPORT=1 for a block report.
+check-report:
+	@[ -f "$(REPORT)" ] || { echo "usage: make check-report REPORT=<report> [BLOCK_REPORT=1]"; exit 1; }
+	@$(call report_check,$(REPORT),$(SECTIONS) $(if $(BLOCK_REPORT),$(BLOCK_SECTIONS)),$(GROUP_LINES) \
+	  $(if $(BLOCK_REPORT),$(BLOCK_LINES)))
+	@$(call start_check,$(REPORT))
+	@echo "$(REPORT) holds every section and line"
 
 # Each repeated module is synthesized and timed alone, and leaves a timing model per corner.
 # The rest of the block is synthesized with them as black boxes and timed whole in OpenSTA

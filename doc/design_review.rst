@@ -9,13 +9,12 @@ and the test or run that covers it. The tests named here are those of
 named. A run that fails on the design as it stands is listed in
 ``dv/known_failures.txt`` and in the known issues of the README. Where a
 covering run is narrower than the case, the row says what it leaves out.
-Runs outside ``make test`` were last made as their rows or the README's
-measured results state, and not on every change since. These are
-``make fuzz-seeds``, ``make load-beside-jobs``, ``consumed_limit`` in
-``make job-rules`` and the probes ``lane_square``, ``wide_column`` and
-``kill_at_finish``. The probes have no make target of their own. Each runs
-as ``build/tb/build<n>/Vomp_tb_top +TEST=<probe> +SEED=<seed>`` after
-``make build/tb/build<n>/Vomp_tb_top``.
+Every test that a row names now runs in ``make test``, on the build
+that the Makefile gives it. ``make fuzz-seeds``, ``make support``,
+``make crossing`` and ``make load-beside-jobs`` run outside it and were
+last made as the README's measured results state, not on every change
+since. A row that says a test runs outside ``make test`` was written
+before the test joined it.
 
 First review
 ------------
@@ -326,8 +325,9 @@ row   failing case                                    severity  fix             
       ``numerics.rst`` allows up to 22, but                     in ``omp_ls`` and ``scale_one`` of the      M=64, constant -1 columns, pilots of 0.5 +
       ``omp_ls`` asserted 1 to 18                               slice), so ``a_shift_in_range`` and         0.5j plus a small sparse part, K = 3,
       (``a_shift_in_range``) and the run stopped.               ``a_scale_shift_range`` in                  first pick accepted with s = 64 and t =
-                                                                ``omp_orth_lanes`` now allow 1 to 22, and   20, checked against the model with Q. In a
-                                                                ``numerics.rst`` states the Q bound for     first run of the case the model also took
+                                                                ``omp_orth_lanes`` allowed 1 to 22, now 1   20, checked against the model with Q. In a
+                                                                to 23 (``qshift_reach``), and               first run of the case the model also took
+                                                                ``numerics.rst`` states the Q bound for
                                                                 unit-norm columns only.                     a parallel wide column and found Q columns
                                                                                                             0 and 2 off orthonormal by 0.9999, which
                                                                                                             the unit-norm condition on the Q bound
@@ -617,9 +617,9 @@ row   failing case                                    severity  fix             
                                                                 moves nothing. 11,445 + 16 = 11,461, which  16 cycles later, so the job start adds no
                                                                 leaves 1,039 cycles (8.3 %) under 12,500.   cycle. ``cycle_target`` on build 0 was not
                                                                                                             run.
-13    The README gives 11,445 cycles a job for        minor     Open. Rerun both on build 0 and enter the   ``cycle_target`` on build 0 in ``make
-      ``cycle_target`` and 11,444 for the jobs of               new figures in the README.                  test``, ``make load-beside-jobs``.
-      ``make load-beside-jobs``. Both were measured
-      before this change, which adds 16 cycles a job
+13    The README gives 11,445 cycles a job for        minor     ``cycle_target`` rerun (11,461 cycles a     ``cycle_target`` on build 0 in ``make
+      ``cycle_target`` and 11,444 for the jobs of               job in ``make test``). ``make               test``, ``make load-beside-jobs``.
+      ``make load-beside-jobs``. Both were measured             load-beside-jobs`` not rerun, listed in
+      before this change, which adds 16 cycles a job            the README's known issues.
       (row 12).
 ====  ==============================================  ========  ==========================================  ==========================================

@@ -57,46 +57,57 @@ the block: every fault that the tests inject is reported against the job
 that hit it, and the next job is read within the 2,000-cycle bound. The
 figures below each name the make target that measured them.
 
-Black-box tests of the host's rules (`make host-rules`, `make job-rules`)
-and a review of the lanes' correlation square found five faults, which
-are fixed:
+This release pipelines the orthogonalizer's broadcasts into its slices
+for 400 MHz at the default build:
 
-- An ABORT that took effect in the cycle a load ended was dropped without
-  a trace, although LOAD_STATUS still read BUSY.
-- STATUS.LOAD_BUSY cleared one cycle after LOAD_STATUS showed the end of
-  a load, so a START in that cycle got PSLVERR.
-- A failed or refused load set IRQ_STATUS.ERROR in two cycles in a row,
-  so a W1C in the second cycle did not clear it.
-- The scrubber stepped every SCRUB_INTERVAL + 7 cycles.
-- A kill in the cycle that handed a job to its back substitution left the
-  job marked as not live through the drain, which an assertion caught.
+- The broadcast row is selected in three registered stages per group of
+  eight slices (row select, the group's fold and lane select, then the OR
+  over the groups and the rounding to rb), so no flop drives more than
+  one group's fold selects or B operand selects.
+- The operand selects, fold and write-back kind leave the sequencer's
+  slot pipe one stage early and are registered once per group, with the
+  pipe's squash. The pilot row, its data and M are registered once per
+  group. The coefficients, c2, the scale and the Q scale shift have one
+  copy per group, written under the same enables. An assertion checks
+  every copy against the shared value, and `a_row_broadcast` checks every
+  group's row against the residual element read two cycles before.
+- The residual is read one cycle earlier than before, so the first search
+  after each renormalization starts one cycle later, and `cycle_target`
+  rose from 11,445 to 11,461 cycles a job.
+- `make synth` on this RTL has no failing register-to-register path at
+  WC (+667.1 ps, against -1,898.4 ps before the group copies).
 
-Two assertions on the Q scale shift allowed 1 to 18 where
-`doc/numerics.rst` allows 1 to 22, which stopped the probe `wide_column`
-on a column of norm 8. They now allow 22, which changes no logic. The
-orthogonalizer's slices now take their delayed write-backs, sweep and
-shift from one flop per group of eight slices, so that no flop drives
-every slice, and every cycle stays as it was.
+Every directed test now runs in `make test`, on one build and one seed
+each, under the job rules' AXI port monitor: the 17 host-rule and 23
+job-rule tests, the resets and aborts inside a renormalization sweep, the
+lane-square and renormalization cases, and the five probes of earlier
+known issues. That includes the tests that found the previous release's
+five faults (a dropped ABORT at the end of a load, a late clear of
+STATUS.LOAD_BUSY, IRQ_STATUS.ERROR set twice, a scrubber step 7 cycles
+late, and a kill in the cycle of a job's hand-off to back substitution).
+`broadcast_row`, `qshift_reach`, `kill_across_handoff` and
+`reset_across_handoff` are new.
 
-Every simulation figure below was measured on this release's RTL except
-`make fuzz-seeds`, which ran on the RTL before these changes. The
-synthesis and layout sections say which RTL each of their runs had.
+The Q scale shift assertions allowed 1 to 22. `doc/numerics.rst` now
+bounds the shift by 23 from the saturation of xi, and `qshift_reach`
+reaches 23 with columns of norm 10 to 14.2, which the interface names as
+a host error. The assertions allow 1 to 23, which changes no logic, and
+the job completes with the model's result.
 
-Release 1.0 still waits on its physical view. `make synth` gives the
-whole block's figures, with negative register-to-register setup slack
-before placement, on the RTL before the group copies, and has not been
-rerun since. `make netlist-sim` has passed both
-its checks, reset from X and the smoke job, on the 32-lane netlist of the
-whole top. `make pnr` has routed the DMA, the lane, the job manager, the
-sequencer, the 32-lane adder and argmax trees, the orthogonalizer's slice
-at builds 0 and 1, the dictionary store's bank and three of the LS unit's
-four pieces, each with positive slack. The orthogonalizer at LANES=32
-reached clock tree synthesis with -142.7 ps of setup slack at WC on its
-broadcast row register, finished global routing without overflow, and was
-stopped by hand in the repair that follows it. The
-argmax tree at the default build, `omp_ls` without its binary32 units, the
-store's load writer and the rest of the store have not been routed.
-These items, and every other open item, are in the known issues with
+Release 1.0 still waits on its physical view and on two checks of this
+RTL:
+
+- `make pnr` has not routed the orthogonalizer at LANES=32 on this RTL,
+  the argmax tree at the default build (stopped by hand in detailed
+  routing, so not one of its two attempts), `omp_ls` without its binary32
+  units, the store's load writer or the rest of the store.
+- `make fuzz-seeds` last ran on the RTL before the previous release's five
+  fixes, and `.ci/run` has not been timed on two cores with the tests that
+  joined `make test`.
+
+`make netlist-sim` has passed both its checks, reset from X and the smoke
+job, on the 32-lane netlist of the whole top of the previous release's
+RTL. These items, and every other open item, are in the known issues with
 their reasons.
 
 ## Documents
@@ -131,21 +142,29 @@ check against it.
 | target | reads | runs |
 |---|---|---|
 | `make lint` | `rtl/omp.f` through `dv/lint/omp_lint_top.sv`, `dv/lint/waivers.vlt`, `dv/lint/slang.f` | Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on each of the six builds, so any warning fails |
-| `make test` | `rtl/omp.f`, `dv/tb`, `dv/model`, `dv/unit`, `dv/tests/cases`, `dv/known_failures.txt` | one testbench per build, 87 top-level runs, and the unit testbenches (correlation array on builds 0 to 2, LS unit on builds 0, 3 and 4, and the binary32 units) |
+| `make test` | `rtl/omp.f`, `dv/tb`, `dv/model`, `dv/unit`, `dv/tests/cases`, `dv/known_failures.txt` | one testbench per build, 143 top-level runs, and the unit testbenches (correlation array on builds 0 to 2, LS unit on builds 0, 3 and 4, and the binary32 units) |
 | `make coverage` | the coverage data that the default build's runs of `make test` leave beside their logs, `dv/coverage/exclusions.txt` | a merge and the report, after running any default-build run that is missing or older than its testbench |
 | `make elab` | `rtl/omp.f`, `dv/lint/omp_lint_top.sv` for builds 1 to 5, `syn/models/fake*.v` | Yosys `read_slang` of each build, flattened, then `check -assert` and a latch count, two builds at a time |
 | `make formal` | `dv/formal/*.sby` | the five SymbiYosys proofs, two at a time, 600 s each at most |
 | `make mutants-ci` | `dv/mutants/mutants.tsv`, `waivers.tsv`, `proofs.tsv`, `eqy/*.eqy` | one copy of the tree per testbench with its rows behind a selector, their runs, and the eqy proofs of M03, M15, M18, M31 and M39 |
 
 - `make test` runs every directed test, the random test on two seeds and
-  the random fault test on two seeds on the default build (73 runs), smoke
-  and random on the other five builds, and `capacity`, one random fault
-  seed, `load_refusal_timing` and `slot_registers_not_valid` on the 32-lane
-  build. Every test checks each job against the model
-  bit for bit, including its Q columns and the orthonormality bound, and a
-  bank monitor fails any read of a dictionary word that no load has
-  written since reset. A run passes when it exits with zero and reports
-  no failed check. A run listed in `dv/known_failures.txt` is reported but
+  the random fault test on two seeds on the default build (74 runs), smoke
+  and random on the other five builds, and on the 32-lane build
+  `capacity`, one random fault seed, the host-rule tests (17, registers,
+  loads, the error log, the interrupt and the scrubber), the job-rule
+  tests (23, jobs, rings, DMA and AXI), the sweep, lane-square,
+  renormalization, Q scale shift and hand-off tests, and the probes
+  `load_stream_trickle`, `slow_completion_watchdog`,
+  `scrub_count_beside_jobs` and `full_scale_search` (60 runs). The probe
+  `result_write_splits` runs on the 64-atom build (build 4), because only
+  its results reach the 64-beat burst split, and that build is compiled
+  with the optimizer. Every test checks each job against the model bit for
+  bit, including its Q columns and the orthonormality bound, a bank
+  monitor fails any read of a dictionary word that no load has written
+  since reset, and the job rules' AXI port monitor checks the manager
+  port in every run. A run passes when it exits with zero and reports no
+  failed check. A run listed in `dv/known_failures.txt` is reported but
   does not fail the target (the list is empty). A run waits only for its
   own testbench, the longest runs start first, and each leaves its wall
   time beside its log.
@@ -213,30 +232,11 @@ Outside CI:
 - `make netlist-sim` runs the netlist checks described below, and
   `make -C syn ram-check` runs the RAM wrappers in their synthesis view on
   the macro models against a plain array in Icarus.
-- Five longer probes of the known issues run on the 32-lane testbench but
-  not in `make test`: `result_write_splits`, `load_stream_trickle`,
-  `slow_completion_watchdog`, `scrub_count_beside_jobs` and
-  `full_scale_search`. After `make build/tb/build1/Vomp_tb_top`, each runs
-  as `build/tb/build1/Vomp_tb_top +TEST=<test> +SEED=<n>`. Each took 50 to
-  160 s there, and all passed on seeds 1 to 3. The lane-square probes
-  `lane_square`, `kill_at_finish` and `wide_column` run the same way and
-  pass on builds 0 and 1, `wide_column` on seeds 1 to 3 in about 8 s
-  each. `renorm_edges` runs the same way and passes on builds 0, 1 and 5
-  with seeds 1 and 2, in 36 to 98 s. It takes the renormalization shift k
-  to -3 (-2 on build 5), to 16 at a job's start and after an iteration,
-  and the residual exponent to its floor of -60, at M of M_MAX,
-  M_MAX - 3, LANES + 11 and 29, and checks every job against the model.
-- `make host-rules` (17 tests of registers, loads, the error log, the
-  interrupt and the scrubber) and `make job-rules` (23 tests of jobs,
-  rings, DMA and AXI) run directed tests of the host's rules on the
-  32-lane build, written from `doc/interface.rst` alone, and print PASS,
-  KNOWN or FAIL for each. `make job-rules-monitored` reruns `random`,
-  `backpressure`, `axi_error_matrix` and `fuzz` under the job rules' AXI
-  port monitor. All of them pass, and each takes 1 to 100 s.
-  `make run-1-reset_in_sweep` resets the block on each of the eight folds
-  of a renormalization sweep in turn, and `make run-1-abort_in_sweep`
-  aborts ten jobs inside a sweep, each followed by a job checked against
-  the model. Both pass (about 20 s and 9 s).
+- `make host-rules` and `make job-rules` run the rule tests of `make test`
+  one after another and print PASS, KNOWN or FAIL for each, and
+  `make job-rules-monitored` reruns `random`, `backpressure`,
+  `axi_error_matrix` and `fuzz` on the 32-lane build. `make run-<build>-<test>`
+  runs one test of `make test`.
 - The flow runs from `FLOW_HOME` (`/opt/orfs/flow` unless set), with
   OpenROAD, OpenSTA (`sta`), Yosys and Icarus on PATH.
 - The case files of `dv/tests/cases/fp32` and `dv/tests/cases/ls` are
@@ -254,31 +254,31 @@ requirements' figures.
 
 | quantity | measured | target | make target |
 |---|---|---|---|
-| cycles per job, M=128 N=512 K=16, 64 back-to-back jobs, read latency 100 to 300, ready withheld a quarter of cycles, LANES=128 | 11,445 | at most 12,500 | `make test` (`cycle_target`, build 0) |
-| support identical to double-precision OMP, 2,000 noiseless 8-atom jobs, M=128 N=512, four Gaussian dictionaries, on the RTL | 2,000 of 2,000 (100 %), no misses | at least 98 % | `make support` |
+| cycles per job, M=128 N=512 K=16, 64 back-to-back jobs, read latency 100 to 300, ready withheld a quarter of cycles, LANES=128 | 11,461 | at most 12,500 | `make test` (`cycle_target`, build 0) |
+| support identical to double-precision OMP, 2,000 noiseless 8-atom jobs, M=128 N=512, four Gaussian dictionaries, on the RTL before the broadcast change | 2,000 of 2,000 (100 %), no misses | at least 98 % | `make support` |
 | the same, 16-job subset in CI | 16 of 16 | at least 98 % | `make test` (`support`, build 0) |
-| LS crossing point, off-grid delay channels, M=64 N=256, 6 paths, K=16, on the RTL | 35.66 dB, double precision 35.66 dB | within 1 dB | `make crossing` |
+| LS crossing point, off-grid delay channels, M=64 N=256, 6 paths, K=16, on the RTL before the broadcast change | 35.66 dB, double precision 35.66 dB | within 1 dB | `make crossing` |
 | LS crossing point, M=128 N=512, on the reference model | 38.47 dB, double precision 38.47 dB | within 1 dB | `make study` |
 | worst Q orthonormality error, near-parallel stress columns at the reset pivot threshold, on the model | 1.23e-3 | 2^-9 (1.95e-3), from `doc/numerics.rst` | `make study` |
-| next job read after the last response of a failed job, worst case | 27 cycles | at most 2,000 | `make test` (`axi_error_matrix`) |
-| next descriptor read after an abort while a load streams | 43 cycles | at most 2,000 | `make test` (`abort_during_load`) |
-| next job read after an AXI error inside a burst, worst case | 37 cycles | at most 2,000 | `make test` (`burst_pilot_errors`, `burst_load_errors`, `burst_write_errors`) |
-| 128 x 512 load from start to LOAD_DONE beside 64 back-to-back target jobs | 45,819 cycles, the jobs at 11,444 cycles per job | none | `make load-beside-jobs` |
+| next job read after the last response of a failed job, worst case | 52 cycles | at most 2,000 | `make test` (`axi_error_matrix`) |
+| next descriptor read after an abort while a load streams | 41 cycles | at most 2,000 | `make test` (`abort_during_load`) |
+| next job read after an AXI error inside a pilot or result burst, worst case | 37 cycles | at most 2,000 | `make test` (`burst_pilot_errors`, `burst_write_errors`) |
+| 128 x 512 load from start to LOAD_DONE beside 64 back-to-back target jobs, on the RTL before the broadcast change | 45,819 cycles, the jobs at 11,444 cycles per job | none | `make load-beside-jobs` |
 | watchdog limit 12.5 % above one job's own run, 64 back-to-back jobs of M=64 N=256 K=8, and of M=128 N=512 K=16 | no expiry in either | no expiry | `make test` (`watchdog_b2b`, `watchdog_b2b_target`) |
 | line coverage of `rtl/`, default build | 98.7 % (3,358 of 3,403) | at least 90 % | `make coverage` |
 | branch coverage of `rtl/`, default build | 97.3 % (1,386 of 1,425) | at least 90 % | `make coverage` |
 | cover bins of `dv/tb/omp_tb_cover.sv` | 90 of 90 hit | every bin | `make coverage` |
 | SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 24, DMA read side to depth 14) | every proof passes | `make formal` |
 | mutants | 40 rows: 33 killed, 5 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
-| random fault test and random test, 32 seeds each on every build | 384 runs on the RTL before the five fixes above, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
+| random fault test and random test, 32 seeds each on every build | 384 runs on the RTL before the previous release's five fixes and the broadcast change, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
 
 The RTL matched the reference model bit for bit (support, stop reason,
 counts, energy, every coefficient and every Q column) in every job that
-`make test` ran. The per-lane orthogonalizer slices left the cycle figure
-at 11,445 cycles a job, because the residual is renormalized one fold a
-cycle in the order in which the search reads it. The support, crossing and
-load-beside-jobs figures were measured on this release's RTL with a plain
-default build, and the study runs on the model alone.
+`make test` ran. The broadcast change added one cycle after E0 and one
+after each update program that a search follows, 16 cycles a job at the
+target point. The support, crossing and load-beside-jobs figures were
+measured on the previous release's RTL with a plain default build and
+have not been rerun on this one, and the study runs on the model alone.
 
 The coverage figures come from the four-core CI run below, and the mutant
 figure from a `make JOBS=2 mutants-ci` run after rows M38 to M42 were
@@ -312,35 +312,56 @@ the block's register-to-register slack is the worst of the block run and
 those runs. The models do not follow changes of slew or load as a linked
 netlist would. Only data pins are timed, because the synchronized reset is
 one unbuffered net before placement, and no net is buffered before
-placement. A missing report section fails the target.
+placement.
+
+Each report, unit or block, also lists the worst register-to-register
+path of each start point at WC for setup and at BC for hold, with its end
+point, slack and number of failing endpoints, giving every failing start
+point or the 20 worst where fewer fail. OpenSTA times each register, macro
+or module model alone with `find_timing_paths -from`, in the order of the
+slack on its output pins, which bounds every path from it, and a section's
+worst slack and failing endpoints must agree with those of the whole
+register-to-register group. The block's list merges the block run's with
+each repeated module's own, where a module's start point stands for all
+its instances. A missing report section, a start point section without a
+row where register-to-register paths exist, one that disagrees with its
+group, or one whose search stopped at 5,000 registers fails the target,
+and `make -C syn check-report REPORT=<report> [BLOCK_REPORT=1]` runs the
+same checks on a report by hand.
 
 | module | cells | area | worst setup slack, WC (reg-to-reg / in-to-reg / reg-to-out) | worst hold slack, BC (same order) | make target |
 |---|---|---|---|---|---|
 | `omp_lane` | 12,889 | 1,520.3 um^2 | +803.7 / +1,925.6 / +863.8 ps | +30.8 / +10.0 / +18.5 ps | `make -C syn synth-repeated-omp_lane` |
 | `omp_orth_slice` | 7,381 | 827.1 um^2 | +1,465.3 / +932.2 / +1,803.6 ps | +49.0 / +23.2 / +23.2 ps | `make -C syn synth-repeated-omp_orth_slice` |
-| whole block: shell, 128 lanes, 128 slices | 3,112,812 | 369,633.2 um^2 of standard cells, 465,080.7 um^2 in 161 macros | -1,898.4 / +665.0 / +1,201.1 ps | -2.3 / +20.7 / +18.5 ps | `make synth` |
+| whole block: shell, 128 lanes, 128 slices | 3,120,675 | 371,610.9 um^2 of standard cells, 465,080.7 um^2 in 161 macros | +667.1 / +685.1 / +1,201.1 ps | -2.3 / +22.9 / +18.5 ps | `make synth` |
 
-The shell holds 518,252 cells (69,166.0 um^2) and the 161 macros: the
+The shell holds 526,115 cells (71,143.7 um^2) and the 161 macros: the
 128 dictionary banks (`fakeram7_2048x39`), 21 of `fakeram7_64x256`, 9 of
-`fakeram7_256x32` and 3 of `fakeregfile_128x64`. `make synth` took 32
-minutes on a shared 8-core machine, in at most 2.8 GB.
+`fakeram7_256x32` and 3 of `fakeregfile_128x64`, 7,863 cells more than
+in the run before the group copies. `make synth` took 56 minutes
+(the shell's synthesis 46 of them, in at most 1.7 GB), beside
+simulations of other work and, for its last 23 minutes, a `.ci/run` on six
+of the eight cores, so that time is not a figure of record. Its reports
+were then made again with the start point sections (12 minutes, the
+netlists unchanged).
 
-The block does not meet timing before placement. Its worst
-register-to-register path at WC, -1,898.4 ps on 661 failing endpoints,
-runs from the renormalization shift register (`k_o` of `omp_orth_stop`)
-to the `k_i` pins of all 128 slices, one net with no buffer. The first run
-on the slices failed the same way (-1,967.5 ps on 789 endpoints) on the
-dictionary store's op register, which drove the write enable of all 128
-bank macros. The store now registers its enable, write enable and
-write-data selects once per bank beside the bank address, and that path is
-gone. The hold slack of -2.3 ps at BC lies on 1,280 paths from those
-per-bank address registers straight into the macros' address pins, which
-is left to the layout's hold repair. Both are in the known issues.
+No register-to-register path fails at WC. The worst, +667.1 ps, runs from
+the Q write flag in `omp_orth_lanes` to the address pins of the Q store's
+21 macros, and the 20 worst start points that follow lie in the lanes'
+products into the adder tree, the adder tree itself and the sequencer's
+lane op register. The renormalization shift and every other broadcast
+into the slices now come from one flop per group of eight slices, and none
+is among the 20. The run before the group copies failed at -1,898.4 ps on
+661 endpoints, all on the shift's broadcast to the 128 slices.
 
-These figures come from a run on the RTL before the orthogonalizer's group
-copies, which now drive the shift and the other deep slice controls from
-one flop per group of eight slices. `make synth` has not been rerun on
-them, to keep the machine for the orthogonalizer's layout.
+The hold slack of -2.3 ps at BC lies on 1,280 paths, one from each
+per-bank address register of the dictionary store straight into its bank
+macro's address pin, and these are the only failing start points. A
+placed and routed bank (`make -C syn pnr UNIT=omp_ram_sp BUILD=1`) has
++7.6 ps of hold slack at BC after its hold repair, and the split store's
+placement +35.4 ps on the store's side of the bank address ports with an
+ideal clock. The whole store has not been routed, so the figure across
+the two after clock tree synthesis is not known (see the known issues).
 
 ## Layout
 
@@ -413,7 +434,7 @@ structure, or in pieces:
 | `omp_fp32_fma` | 0 | 7,744 | 930.1 um^2 | 0 | 41.0 % | +368.6 ps | at least +5.1 ps | 0 | `make -C syn pnr UNIT=omp_fp32_fma BUILD=0` |
 | `omp_fp32_rsqrt` | 0 | 8,479 | 1,029.5 um^2 | 0 | 40.8 % | +274.3 ps | at least +9.7 ps | 0 | `make -C syn pnr UNIT=omp_fp32_rsqrt BUILD=0` |
 | `omp_ls` without its binary32 units | 3 | 28,243 at synthesis | - | 0 | 40.1 % | +293.0 ps after placement | +0.0 ps after placement | not routed | `make -C syn pnr UNIT=omp_ls BUILD=3` |
-| `omp_argmax_tree` | 0 | not laid out | - | 0 | - | - | - | - | `make -C syn pnr UNIT=omp_argmax_tree BUILD=0` |
+| `omp_argmax_tree` | 0 | 32,801 at synthesis | - | 0 | 28 % | +888.9 ps after clock tree synthesis | - | stopped by hand in detailed routing | `make -C syn pnr UNIT=omp_argmax_tree BUILD=0` |
 | `omp_orth` with 32 slice macros | 1 | 37,822 at synthesis | 149,000 um^2 with its macros | 38 | 64 % with its macros | -142.7 ps after clock tree synthesis, 34 endpoints | +0.0 ps after hold repair | globally routed only | `make -C syn pnr UNIT=omp_orth BUILD=1` |
 | `omp_ram_sp` (store bank) | 1 | 3,269 | 13,692.8 um^2 with its macros | 4 | 40.4 % | +180.6 ps | +7.6 ps | 0 | `make -C syn pnr UNIT=omp_ram_sp BUILD=1` |
 | `omp_dict_loader` | 1 | 18,192 at synthesis | 2,745.7 um^2 | 0 | - | +218.7 ps at synthesis | - | not laid out | `make -C syn pnr UNIT=omp_dict_loader BUILD=1` |
@@ -457,6 +478,17 @@ with 7 threads, the others with 6.
   An earlier run, before the group copies, reached -174.3 ps after clock
   tree synthesis, on the write-back fold broadcast into a far slice, and
   its reports were not kept.
+- The orthogonalizer's row comes from the RTL before the pipelined
+  broadcast row and the group copies of every slice input. Its next run
+  is on this release's RTL.
+- The argmax tree at the default build ran on a die drawn at 28 %, with 4
+  threads, beside simulations of other work. It was placed in 22 minutes,
+  had +888.9 ps of setup slack after clock tree synthesis (27 minutes)
+  and finished global routing without overflow (21 minutes). Detailed
+  routing left 5,127 violations after its first pass (41 minutes) and had
+  9,182 a few minutes into the next, at 11.5 GB with the machine's memory
+  exhausted, when it was stopped by hand 2 hours after its start. It is
+  not one of its two attempts.
 - The store's bank was laid out with 2 threads in 21 minutes of flow
   steps, in at most 4.7 GB. The rest of the store was placed with 2
   threads and an ideal clock in 14 minutes, in 1.1 GB, and global
@@ -556,17 +588,15 @@ time.
 
 ## Known issues
 
-- `make synth` of the default build has negative register-to-register setup slack at WC before placement after two runs on the design with the orthogonalizer slices. The second run gives -1,898.4 ps on 661 endpoints, all on the broadcast of the renormalization shift (`k_o` of `omp_orth_stop`) to the `k_i` pins of the 128 slices, a net with no buffer because nothing is buffered before placement. The first run gave -1,967.5 ps on 789 endpoints on the dictionary store's op register, which drove every bank macro, and the store now registers its controls once per bank. The shift, the renormalization sweep and the delayed write-backs now come from one flop per group of eight slices (see `doc/microarchitecture.rst`), but `make synth` has not been run on that RTL, to keep the machine for the orthogonalizer's layout. The report lists only the three worst paths, so the other broadcasts to the slices are known to fail only as far as the endpoint count shows.
-- The block's hold slack before placement is -2.3 ps at BC on 1,280 paths, from the per-bank address registers straight into the bank macros' address pins. In the split store's placement the bank address ports pass on the store's side (+35.4 ps hold at BC with an ideal clock), but neither piece has been routed, so the figure after clock tree synthesis and routing is not known.
-- `make pnr` has not routed five runs of its list: the orthogonalizer at LANES=32 (stopped by hand after global routing, see Layout), the argmax tree at the default build, `omp_ls` without its binary32 units (placed only), the store's load writer (synthesized only) and the rest of the store (placed only). The argmax tree's first run at the default build stopped at pin placement, before its die was drawn at 28 %, and a second was stopped by hand. None of these has had two real attempts, so none is listed as a miss.
-- The orthogonalizer's broadcast row register (`row_q` in `omp_orth_lanes`) fails setup at WC after clock tree synthesis at LANES=32, by up to 142.7 ps on 33 of the run's 34 failing endpoints (the 34th, a slice's `fold_i` pin, by 0.1 ps). In one cycle the row select leaves the ports (500 ps input delay in the unit's SDC), crosses every slice's `row_fold_i` to `row_o` arc and the LANES:1 select, and is rounded to rb. Moving the rounding behind the register, or taking the row a cycle earlier with a fold select register per group of slices, would shorten the path. Neither is done.
-- The Q scale shift (`scale_shift_q` in `omp_orth`) still reaches every slice from one flop, as deep in the slice as the copied controls (`doc/design_review.rst`, review of the group copies, row 9). In the orthogonalizer's run at LANES=32 it had +309.2 ps after clock tree synthesis (in the timing query without wire parasitics described under Layout), but it is not timed at the default build, where it drives 128 slices.
+- The block's hold slack before placement (`make synth`) is -2.3 ps at BC on 1,280 paths, from the per-bank address registers straight into the bank macros' address pins. A routed bank alone has +7.6 ps after its hold repair, and the split store's placement +35.4 ps on the store's side of the bank address ports with an ideal clock, but the store has not been routed whole or in its pieces together, so the figure across the two after clock tree synthesis is not known.
+- `make pnr` has not routed five runs of its list: the orthogonalizer at LANES=32 (not run on this release's RTL), the argmax tree at the default build, `omp_ls` without its binary32 units (placed only), the store's load writer (synthesized only) and the rest of the store (placed only). The argmax tree's first run at the default build stopped at pin placement, before its die was drawn at 28 %, and two later runs were stopped by hand, the last in detailed routing with 5,127 violations after its first pass and the machine's memory exhausted (see Layout). None of these has had two real attempts, so none is listed as a miss.
+- The orthogonalizer at LANES=32 failed setup at WC after clock tree synthesis by up to 142.7 ps on its broadcast row register, on the RTL before the row select was pipelined. The row is now selected in three registered stages per group of slices, and `make synth` has no failing register-to-register path, but the orthogonalizer has not been laid out on this RTL, so whether the new stages close after clock tree synthesis is not shown.
 - The LS unit is laid out in four pieces, so the paths between them (the FMA operands, the op into the converters, the pivot compare into the square root, and every result, valid and ready coming back) are timed only against the split of the period in `syn/constraint.sdc`, never whole. The wiring between the pieces and the skew between their clock trees are assumed, and the pieces together have 723 cells (1.3 %) more than the whole unit. At the default build, `omp_ls` without its binary32 units has 49,347 cells and the R store's 9 macros, so the R store's macros are laid out at no build.
 - The dictionary store is laid out in three pieces (a bank, the load writer, and the rest), so the paths between them (bank address, controls, write and read data, and every pin of the load writer) are timed only against the split of the period in `syn/constraint.sdc`, never whole. The 500 ps route between a bank and the store's middle channel is assumed, not measured. The whole store (81,804 cells after placement besides 94,428 tap and end cells) is not laid out: from the job manager's and the slice's runs, its routing would take about 24 GB and over four hours.
 - The orthogonalizer's slice model (the flow's abstract) holds setup and hold at the slice's inputs, clock to output and the `row_fold_i` to `row_o` arcs, but not the slice's own register-to-register paths, which only the slice's run checks, and no arc on `rst_ni`, so the reset into the slices is not timed in the orthogonalizer's run. Laid out alone, the orthogonalizer has every per-lane bus as a port (8,839 pins), so its congestion overstates the whole block's.
 - The job manager and the sequencer were laid out on the RTL before this release's fixes in `omp_regs`, `omp_errlog` and `omp_seq_fsm` (see Layout), and the slice's build-0 row comes from a run with the full metal stack, before its macro settings. None of these has been rerun.
 - `make netlist-sim` simulates only the 32-lane build, and its smoke run is one job, compares no Q columns and runs no bank monitor, because a netlist keeps no hierarchical names.
-- `make fuzz-seeds` last ran on the RTL before the five fixes under Release status and the orthogonalizer's group copies. It was not rerun, to keep the cores for the orthogonalizer's layout.
+- `make fuzz-seeds` last ran on the RTL before the previous release's five fixes and this release's broadcast change. It was not rerun, because the machine went to `make synth` and the CI run of this release.
 - With the scrubber running, the random fault test bounds CNT_ECC_CORRECTED only for a single-bit dictionary fault, because a scrubber read counts through its write-back and the bank ports do not tell scrubber reads from job reads. CNT_ECC_FATAL is checked exactly. The probe `scrub_count_beside_jobs` (outside `make test`) checks the count exactly for one single-bit fault read by a job and by the scrubber in either order, and passes on build 1.
 - The dictionary store's per-bank scrub read mask repeats a rule of the scrubber: the full mask is taken when the scrubbed slot stops being valid while its read is in flight, because the scrubber then clears its floor and its reported banks. If the scrubber changes that rule, the assertion `a_bank_ctrl_matches_shared` fails until the store follows.
 - Verilator 5.052 never counts an arm of an if inside a function that ends in a return (seen on a small case), so lines and branches of that kind, mostly saturation in rounding functions, show as missed in `make coverage` even where they run. They are left in the figures, not excluded.
@@ -577,13 +607,15 @@ time.
 - read_slang ties an undriven variable to x, so the `check -assert` of `make elab` cannot report one. Verilator's UNDRIVEN lint in `make lint` does.
 - A job's result write starts only after the previous job's completion entry has its B response, so the writes of consecutive jobs never overlap on AXI, which `doc/interface.rst` allows. A slow completion response therefore delays the next result, and an error response to a completion write can never arrive while the next job's result is being written. The probe `slow_completion_watchdog` (outside `make test`) holds each completion response 30,000 cycles under a 20,000-cycle watchdog limit, and no job expires.
 - Top-level directed tests run on one seed each in `make test`. Twenty error, abort, watchdog and load tests also passed on build 1 with seeds 2 and 3, run outside `make test`.
-- The per-lane orthogonalizer slices changed the architecture without a review independent of their writing, and `doc/design_review.rst` lists the cases worked through for them. The probe `full_scale_search` (outside `make test`) runs correlations at the residual-norm bound with full-scale pilots at M=256 on build 1, with ties across lane and packed groups, and passes. The lanes' own correlation square has had such a review, with 14 cases in `doc/design_review.rst`. None fails on the square, and its top-level cases run in the probe `lane_square` outside `make test`.
+- `make support`, `make crossing` and `make load-beside-jobs` were not rerun on this release's RTL, which adds 16 cycles a job at the target point. Their figures are from the previous release's RTL.
+- `broadcast_row` tests the rows of the first and last 16 lanes of every fold in sets whose rows no select off by one lane, 8 or 16 lanes, one fold or one row can carry into each other. A fault that swaps two rows inside one set is not certain to be caught. Planted faults off by one group, one lane and one fold, each on a copy, were caught in every job.
+- Mutants M40 and M41 lie on the orthogonalizer's shared renormalization sweep, which only the assertions read since the slices use the group copies, and M12 now lies on the shared `coef_q`, which likewise only feeds the assertions. They are caught only by the assertions that compare the shared values with the copies. The slice's operand select has no mutant row, because no operator of `draw.py` applies to its case arms.
+- The group copies of the slice inputs and the broadcast row stages are timed only before placement (`make synth`). The copies' sources each drive 17 flops (16 groups and the shared register) across the orthogonalizer, which placement has not been shown to close at the default build.
+- The per-lane orthogonalizer slices changed the architecture without a review independent of their writing, and `doc/design_review.rst` lists the cases worked through for them. The pipelined broadcast row and the group copies had a review of the plan independent of their writing, which found no fault in the design (`doc/design_review.rst`). It could not observe from the ports whether a job's first pilot write can come within three cycles of the previous job's squash while that job's rows are still in the row stages.
 - The cycle figure of `cycle_target` (`make test`) moved from 11,394 to 11,397 cycles a job with earlier RTL changes, before the lane square added 48, and those three cycles have not been traced to a change.
 - `omp_ring_fetch.sv` (707 lines), `omp_seq_fsm.sv` (635), `omp_dma_rd.sv` (613) and `omp_pkg.sv` (605) pass 600 lines in all, each with under 600 lines that are not blank or comment (590, 564, 503 and 492).
-- The broadcast row's lane select in `omp_orth_lanes` is registered once and not pipelined further. Its slack in the whole block is not known, because the block run of `make synth` reports only the three worst paths, which in its last run, before the group copies, all lay on the renormalization shift's broadcast.
 - The slang cleanup of this release is proved equivalent by eqy for every changed module at builds 0 and 1, except `omp_dict_store` (one line, the fill mask), whose build-0 proof did not finish in 15 minutes and which is proved at build 1 only.
-- A column of norm above 2 that overlaps an earlier Q column is only partly orthogonalized, because c1 and c2 saturate, and the reorthogonalization pass can then raise s above the fetched column's. `doc/numerics.rst` bounds s only by the saturation of xi, below 2^11, which allows a Q scale shift of 23, past the 1 to 22 that `a_shift_in_range` (`omp_ls`) and `a_scale_shift_range` (`omp_orth_lanes`) allow. Whether a job can reach 23 has not been shown, and no test covers it. The lanes would compute it exactly (the shift is 5 bits wide), but the assertion would stop a simulation. The interface requires unit-norm columns, which stay within 18.
-- `.ci/run` has not been timed on two cores for this release, only on four cores beside a layout (41 minutes), so the two-core figure of 59 minutes is from an earlier tree.
-- The tests that found this release's five faults (`load_end_races`, `irq_w1c_sources`, `scrub_rate` and `kill_at_finish`) and the other host-rule and job-rule tests run outside `make test`, because CI has not been timed on two cores with them. So do `consumed_limit`, which checks the eight-job limit on consumed jobs without a completion, the square watch of `lane_square`, and `reset_in_sweep` and `abort_in_sweep`, the only tests that reset or abort the block inside a renormalization sweep.
+- The LS unit's own testbench drives Q scale shifts of at most 18 (its committed pivot vectors), so shifts of 19 to 23 are checked only at the top level, by `wide_column` and `qshift_reach` (23), both in `make test` on build 1.
+- `.ci/run` has not been timed on two cores with the 57 runs that joined `make test` in this release. It ran once on six cores beside the last part of `make synth` (see CI time). The two-core figure of 59 minutes is from an earlier tree. From the run times of the six-core run we expect about 80 minutes on two cores, against CI's 120, but that is an estimate, not a measurement.
 - The specification leaves two counts open, which the tests therefore do not check: CNT_ECC_CORRECTED for a row with two corrected words, or a scrubber write-back of several words, and whether the address of a SCRUBBER log entry for slot 1 includes the slot's offset. Saturation is tested only for CNT_JOBS, and tuning registers written while a job runs are not tested.
 - The `double` lines of the committed corner, gauss and delay case files are read by no check.

@@ -265,8 +265,8 @@ requirements' figures.
 | next job read after an AXI error inside a pilot or result burst, worst case | 37 cycles | at most 2,000 | `make test` (`burst_pilot_errors`, `burst_write_errors`) |
 | 128 x 512 load from start to LOAD_DONE beside 64 back-to-back target jobs, on the RTL before the broadcast change | 45,819 cycles, the jobs at 11,444 cycles per job | none | `make load-beside-jobs` |
 | watchdog limit 12.5 % above one job's own run, 64 back-to-back jobs of M=64 N=256 K=8, and of M=128 N=512 K=16 | no expiry in either | no expiry | `make test` (`watchdog_b2b`, `watchdog_b2b_target`) |
-| line coverage of `rtl/`, default build | 98.7 % (3,358 of 3,403) | at least 90 % | `make coverage` |
-| branch coverage of `rtl/`, default build | 97.3 % (1,386 of 1,425) | at least 90 % | `make coverage` |
+| line coverage of `rtl/`, default build | 98.7 % (3,436 of 3,481) | at least 90 % | `make coverage` |
+| branch coverage of `rtl/`, default build | 97.3 % (1,416 of 1,455) | at least 90 % | `make coverage` |
 | cover bins of `dv/tb/omp_tb_cover.sv` | 90 of 90 hit | every bin | `make coverage` |
 | SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 24, DMA read side to depth 14) | every proof passes | `make formal` |
 | mutants | 40 rows: 33 killed, 5 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
@@ -280,9 +280,7 @@ target point. The support, crossing and load-beside-jobs figures were
 measured on the previous release's RTL with a plain default build and
 have not been rerun on this one, and the study runs on the model alone.
 
-The coverage figures come from the four-core CI run below, and the mutant
-figure from a `make JOBS=2 mutants-ci` run after rows M38 to M42 were
-added. Ten
+The coverage and mutant figures come from the six-core CI run below. Ten
 rules of `dv/coverage/exclusions.txt` take out 19 points, each with its reason
 (elaboration-time functions, state defaults that no reachable state takes,
 arms that need more folds than the default build has, and a flag that only
@@ -550,41 +548,32 @@ after another beside a layout of the orthogonalizer's slice, which held
 Each figure is the wall time that `.ci/run` printed for a clean clone with
 an empty HOME.
 
-| target | 4 cores (`taskset -c 0-3`), this release | 2 cores (`taskset -c 0,1`), an earlier tree |
+| target | 6 cores (`taskset -c 2-7`), this release | 2 cores (`taskset -c 0,1`), an earlier tree |
 |---|---|---|
-| `make lint` | 64 s | 104 s |
-| `make test` | 1,818 s | 2,718 s |
+| `make lint` | 52 s | 104 s |
+| `make test` | 2,427 s | 2,718 s |
 | `make coverage` | 2 s | 2 s |
-| `make elab` | 109 s | 81 s |
-| `make formal` | 46 s | 36 s |
-| `make mutants-ci` | 408 s | 616 s |
-| all | 2,447 s (41 minutes) | 3,557 s (59 minutes) |
+| `make elab` | 112 s | 81 s |
+| `make formal` | 49 s | 36 s |
+| `make mutants-ci` | 345 s | 616 s |
+| all | 2,987 s (50 minutes) | 3,557 s (59 minutes) |
 
-The four-core run passed all six targets. It is not a timing of record,
-because the orthogonalizer's layout held the other four cores (7 threads)
-for the whole run. This release has not been timed on two cores. Since the
-two-core run, `make test` has kept its 87 runs, the correlation array's
-unit testbench has more checks and `load_while_scrubbing` polls a counter.
-An earlier four-core run of this release failed
-`make coverage` alone, because a rule of `dv/coverage/exclusions.txt`
-still named the seed table's default arm, which the slang cleanup had
-removed; with that rule gone, `make coverage` passed on that run's data
-and the whole run above passed. We did not time an 8-core run of this
-tree.
-
-With rows M38 to M42 added, `make JOBS=2 mutants-ci` alone passed in
-1,175 s on this tree just before the Q scale shift assertion was widened to
-23, while a layout, a timing report and other builds held the machine's
-eight cores (load average 14 to 23). After that change only the five new
-rows were run again, with the same outcomes. The correlation array's
-unit copy took 911 s of it to build. The new rows share the build-1 copy,
-and their one new unmutated run (`broadcast_row`) took 42 CPU-seconds.
+The six-core run passed all six targets, with 143 top-level runs in
+`make test` and 40 mutant rows. It is not a timing of record: the shell's
+synthesis of `make synth` ran on the other two cores for its first 23
+minutes, and simulations of other work shared the machine at its start.
+The runs of `make test` add up to 7,505 s (4,113 s on the default build
+and 2,214 s on the 32-lane build), of which the 56 runs that joined it in
+this release take 2,184 s (54 on the 32-lane build, 1,787 s,
+`result_write_splits` on the 64-atom build, 386 s, and `broadcast_row`
+on the default build, 11 s). This release has not been timed on two
+cores.
 
 Most of the time goes to compiling the testbenches: the default build's
 C++ takes about 14 CPU-minutes and the correlation array's unit testbench
-about 7 per build. `watchdog_b2b_target` and `cycle_target` are the
-longest runs, and in `make mutants-ci` the copies' builds take most of the
-time.
+about 7 per build. `watchdog_b2b_target` (658 s) and `cycle_target`
+(639 s) are the longest runs, and in `make mutants-ci` the copies' builds
+take most of the time.
 
 ## Known issues
 
@@ -605,7 +594,7 @@ time.
 - M04 is shown unobservable only to 24 cycles, by the ring fetch proof, and beyond that rests on the assertion `a_done_after_pilots_freed` in simulation. M10 is waived as equivalent by reasoning only (`dv/mutants/waivers.tsv`). M03, M15, M18 and M31 are proved equivalent by eqy (`dv/mutants/proofs.tsv`).
 - The slot-ownership property is proved in the form the specification allows: no job offered or running uses a slot that a load has begun to write. A slot that a job uses still moves to LOADING at a load start, as `doc/interface.rst` requires.
 - read_slang ties an undriven variable to x, so the `check -assert` of `make elab` cannot report one. Verilator's UNDRIVEN lint in `make lint` does.
-- A job's result write starts only after the previous job's completion entry has its B response, so the writes of consecutive jobs never overlap on AXI, which `doc/interface.rst` allows. A slow completion response therefore delays the next result, and an error response to a completion write can never arrive while the next job's result is being written. The probe `slow_completion_watchdog` (outside `make test`) holds each completion response 30,000 cycles under a 20,000-cycle watchdog limit, and no job expires.
+- A job's result write starts only after the previous job's completion entry has its B response, so the writes of consecutive jobs never overlap on AXI, which `doc/interface.rst` allows. A slow completion response therefore delays the next result, and an error response to a completion write can never arrive while the next job's result is being written. The probe `slow_completion_watchdog` (`make test`, build 1) holds each completion response 30,000 cycles under a 20,000-cycle watchdog limit, and no job expires.
 - Top-level directed tests run on one seed each in `make test`. Twenty error, abort, watchdog and load tests also passed on build 1 with seeds 2 and 3, run outside `make test`.
 - `make support`, `make crossing` and `make load-beside-jobs` were not rerun on this release's RTL, which adds 16 cycles a job at the target point. Their figures are from the previous release's RTL.
 - `broadcast_row` tests the rows of the first and last 16 lanes of every fold in sets whose rows no select off by one lane, 8 or 16 lanes, one fold or one row can carry into each other. A fault that swaps two rows inside one set is not certain to be caught. Planted faults off by one group, one lane and one fold, each on a copy, were caught in every job.
@@ -616,6 +605,6 @@ time.
 - `omp_ring_fetch.sv` (707 lines), `omp_seq_fsm.sv` (635), `omp_dma_rd.sv` (613) and `omp_pkg.sv` (605) pass 600 lines in all, each with under 600 lines that are not blank or comment (590, 564, 503 and 492).
 - The slang cleanup of this release is proved equivalent by eqy for every changed module at builds 0 and 1, except `omp_dict_store` (one line, the fill mask), whose build-0 proof did not finish in 15 minutes and which is proved at build 1 only.
 - The LS unit's own testbench drives Q scale shifts of at most 18 (its committed pivot vectors), so shifts of 19 to 23 are checked only at the top level, by `wide_column` and `qshift_reach` (23), both in `make test` on build 1.
-- `.ci/run` has not been timed on two cores with the 57 runs that joined `make test` in this release. It ran once on six cores beside the last part of `make synth` (see CI time). The two-core figure of 59 minutes is from an earlier tree. From the run times of the six-core run we expect about 80 minutes on two cores, against CI's 120, but that is an estimate, not a measurement.
+- `.ci/run` has not been timed on two cores with the 56 runs that joined `make test` in this release. It ran once on six cores beside the last part of `make synth` (see CI time). The two-core figure of 59 minutes is from an earlier tree. From the run times of the six-core run we expect about 80 minutes on two cores, against CI's 120, but that is an estimate, not a measurement.
 - The specification leaves two counts open, which the tests therefore do not check: CNT_ECC_CORRECTED for a row with two corrected words, or a scrubber write-back of several words, and whether the address of a SCRUBBER log entry for slot 1 includes the slot's offset. Saturation is tested only for CNT_JOBS, and tuning registers written while a job runs are not tested.
 - The `double` lines of the committed corner, gauss and delay case files are read by no check.

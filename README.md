@@ -156,14 +156,18 @@ check against it.
   tests (23, jobs, rings, DMA and AXI), the sweep, lane-square,
   renormalization, Q scale shift and hand-off tests, and the probes
   `load_stream_trickle`, `slow_completion_watchdog`,
-  `scrub_count_beside_jobs` and `full_scale_search` (60 runs). The probe
+  `scrub_count_beside_jobs` and `full_scale_search` (60 runs). Each probe
+  runs on the one of seeds 1 to 3 that kept its case in the fewest
+  cycles: seed 2 for the four on the 32-lane build and seed 3 for
+  `result_write_splits`. The probe
   `result_write_splits` runs on the 64-atom build (build 4), because only
   its results reach the 64-beat burst split, and that build is compiled
   with the optimizer. Every test checks each job against the model bit for
   bit, including its Q columns and the orthonormality bound, a bank
   monitor fails any read of a dictionary word that no load has written
   since reset, and the job rules' AXI port monitor checks the manager
-  port in every run. A run passes when it exits with zero and reports no
+  port in every run and, at the end of each test, that every ring index
+  was read once for each time it was submitted. A run passes when it exits with zero and reports no
   failed check. A run listed in `dv/known_failures.txt` is reported but
   does not fail the target (the list is empty). A run waits only for its
   own testbench, the longest runs start first, and each leaves its wall
@@ -566,8 +570,10 @@ The runs of `make test` add up to 7,505 s (4,113 s on the default build
 and 2,214 s on the 32-lane build), of which the 56 runs that joined it in
 this release take 2,184 s (54 on the 32-lane build, 1,787 s,
 `result_write_splits` on the 64-atom build, 386 s, and `broadcast_row`
-on the default build, 11 s). This release has not been timed on two
-cores.
+on the default build, 11 s). The probes then moved to their
+shortest seeds, and `result_write_splits` (seed 3) took 188 s where seed 1
+had taken 386 s, in a rerun of the five probe runs alone on the CI run's
+testbenches. This release has not been timed on two cores.
 
 Most of the time goes to compiling the testbenches: the default build's
 C++ takes about 14 CPU-minutes and the correlation array's unit testbench
@@ -586,11 +592,11 @@ take most of the time.
 - The job manager and the sequencer were laid out on the RTL before this release's fixes in `omp_regs`, `omp_errlog` and `omp_seq_fsm` (see Layout), and the slice's build-0 row comes from a run with the full metal stack, before its macro settings. None of these has been rerun.
 - `make netlist-sim` simulates only the 32-lane build, and its smoke run is one job, compares no Q columns and runs no bank monitor, because a netlist keeps no hierarchical names.
 - `make fuzz-seeds` last ran on the RTL before the previous release's five fixes and this release's broadcast change. It was not rerun, because the machine went to `make synth` and the CI run of this release.
-- With the scrubber running, the random fault test bounds CNT_ECC_CORRECTED only for a single-bit dictionary fault, because a scrubber read counts through its write-back and the bank ports do not tell scrubber reads from job reads. CNT_ECC_FATAL is checked exactly. The probe `scrub_count_beside_jobs` (outside `make test`) checks the count exactly for one single-bit fault read by a job and by the scrubber in either order, and passes on build 1.
+- With the scrubber running, the random fault test bounds CNT_ECC_CORRECTED only for a single-bit dictionary fault, because a scrubber read counts through its write-back and the bank ports do not tell scrubber reads from job reads. CNT_ECC_FATAL is checked exactly. The probe `scrub_count_beside_jobs` (`make test`, build 1) checks the count exactly for one single-bit fault read by a job and by the scrubber in either order, and passes on build 1.
 - The dictionary store's per-bank scrub read mask repeats a rule of the scrubber: the full mask is taken when the scrubbed slot stops being valid while its read is in flight, because the scrubber then clears its floor and its reported banks. If the scrubber changes that rule, the assertion `a_bank_ctrl_matches_shared` fails until the store follows.
 - Verilator 5.052 never counts an arm of an if inside a function that ends in a return (seen on a small case), so lines and branches of that kind, mostly saturation in rounding functions, show as missed in `make coverage` even where they run. They are left in the figures, not excluded.
-- The completer's waits on the result request, the entry request and the entry beat were removed on the strength of the `dma_wr` proof, which closes only for requests of up to 8 beats (at 33 beats, the longest result write, the induction had not finished after six minutes). Longer result writes and the 64-beat burst split are checked by the write side's assertions in simulation only. The probe `result_write_splits` (outside `make test`) splits K_MAX-atom results at every beat position across a 4 KiB boundary, and at 64 beats on build 4, under AW, W and B backpressure, and passes on builds 1 and 4.
-- `make formal` proves the ring fetch only to 24 cycles and the DMA read side only to 14 (the depths and why are in `doc/microarchitecture.rst`). Interleavings with two accepted jobs in the ring fetch, a full load buffer and loads of more than two bursts are checked in simulation only, and the load buffer's data is not proved because the proof treats its RAM macro as a black box. The cover steps that set the depths come from cover runs outside `make formal` and are not rechecked when the RTL changes. The probe `load_stream_trickle` (outside `make test`) runs a 74-burst load at the target memory latency beside doorbells of one or two jobs, then uses every atom of the new slot, and passes on build 1.
+- The completer's waits on the result request, the entry request and the entry beat were removed on the strength of the `dma_wr` proof, which closes only for requests of up to 8 beats (at 33 beats, the longest result write, the induction had not finished after six minutes). Longer result writes and the 64-beat burst split are checked by the write side's assertions in simulation only. The probe `result_write_splits` (`make test`, build 4) splits K_MAX-atom results at every beat position across a 4 KiB boundary, and at 64 beats on build 4, under AW, W and B backpressure, and passes on builds 1 and 4.
+- `make formal` proves the ring fetch only to 24 cycles and the DMA read side only to 14 (the depths and why are in `doc/microarchitecture.rst`). Interleavings with two accepted jobs in the ring fetch, a full load buffer and loads of more than two bursts are checked in simulation only, and the load buffer's data is not proved because the proof treats its RAM macro as a black box. The cover steps that set the depths come from cover runs outside `make formal` and are not rechecked when the RTL changes. The probe `load_stream_trickle` (`make test`, build 1) runs a 74-burst load at the target memory latency beside doorbells of one or two jobs, then uses every atom of the new slot, and passes on build 1.
 - M04 is shown unobservable only to 24 cycles, by the ring fetch proof, and beyond that rests on the assertion `a_done_after_pilots_freed` in simulation. M10 is waived as equivalent by reasoning only (`dv/mutants/waivers.tsv`). M03, M15, M18 and M31 are proved equivalent by eqy (`dv/mutants/proofs.tsv`).
 - The slot-ownership property is proved in the form the specification allows: no job offered or running uses a slot that a load has begun to write. A slot that a job uses still moves to LOADING at a load start, as `doc/interface.rst` requires.
 - read_slang ties an undriven variable to x, so the `check -assert` of `make elab` cannot report one. Verilator's UNDRIVEN lint in `make lint` does.
@@ -605,6 +611,6 @@ take most of the time.
 - `omp_ring_fetch.sv` (707 lines), `omp_seq_fsm.sv` (635), `omp_dma_rd.sv` (613) and `omp_pkg.sv` (605) pass 600 lines in all, each with under 600 lines that are not blank or comment (590, 564, 503 and 492).
 - The slang cleanup of this release is proved equivalent by eqy for every changed module at builds 0 and 1, except `omp_dict_store` (one line, the fill mask), whose build-0 proof did not finish in 15 minutes and which is proved at build 1 only.
 - The LS unit's own testbench drives Q scale shifts of at most 18 (its committed pivot vectors), so shifts of 19 to 23 are checked only at the top level, by `wide_column` and `qshift_reach` (23), both in `make test` on build 1.
-- `.ci/run` has not been timed on two cores with the 56 runs that joined `make test` in this release. It ran once on six cores beside the last part of `make synth` (see CI time). The two-core figure of 59 minutes is from an earlier tree. From the run times of the six-core run we expect about 80 minutes on two cores, against CI's 120, but that is an estimate, not a measurement.
+- `.ci/run` has not been timed on two cores with the 56 runs that joined `make test` in this release. It ran once on six cores beside the last part of `make synth` (see CI time). The two-core figure of 59 minutes is from an earlier tree. From the run times of the six-core run we expect about 80 minutes on two cores, against the 100 minutes that CI must stay under on two cores, but that is an estimate, not a measurement.
 - The specification leaves two counts open, which the tests therefore do not check: CNT_ECC_CORRECTED for a row with two corrected words, or a scrubber write-back of several words, and whether the address of a SCRUBBER log entry for slot 1 includes the slot's offset. Saturation is tested only for CNT_JOBS, and tuning registers written while a job runs are not tested.
 - The `double` lines of the committed corner, gauss and delay case files are read by no check.

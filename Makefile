@@ -75,7 +75,7 @@ HOST_RULE_TESTS := reg_decode reg_pointers errlog_full errlog_lost_saturation ir
 JOB_RULE_TESTS := dead_entries watchdog_result_write completion_b_held write_pileup consumed_limit \
 	desc_widths abort_early enable_toggle doorbell_repeat irq_host kill_races completion_irq_timing \
 	abort_dead watchdog_limit_change ring_limits head_timing write_fault_pairs end_races \
-	high_addresses reset_states descriptor_kills transfer_sizes doorbell_sweep
+	high_addresses reset_states descriptor_kills transfer_sizes doorbell_sweep tail_behind_read
 SWEEP_TESTS := reset_in_sweep abort_in_sweep
 LANE_TESTS := kill_at_finish lane_square wide_column renorm_edges
 # Each probe runs on the one of seeds 1 to 3 that kept its case in the fewest cycles.

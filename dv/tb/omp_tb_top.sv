@@ -133,6 +133,7 @@ module omp_tb_top
     `include "omp_tb_rowcast.svh"
     `include "omp_tb_hostrules.svh"
     `include "omp_tb_jobrules.svh"
+    `include "omp_tb_tailread.svh"
     `include "omp_tb_bcastreview.svh"
 `endif
   endclass
@@ -306,6 +307,7 @@ module omp_tb_top
       "descriptor_kills": env.test_descriptor_kills();
       "transfer_sizes": env.test_transfer_sizes();
       "doorbell_sweep": env.test_doorbell_sweep();
+      "tail_behind_read": env.test_tail_behind_read();
       default: fail($sformatf("unknown test %s", test));
     endcase
 `endif

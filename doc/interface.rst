@@ -186,8 +186,8 @@ IRQ_STATUS bits are set by hardware and cleared by writing one to them:
   whose entry write failed,
 - ERROR for every fault that enters the error log or is counted as lost
   there,
-- LOAD_DONE for every load end and for every START refused with
-  BAD_SHAPE.
+- LOAD_DONE for every load end, in the cycle after LOAD_STATUS first
+  shows the end, and for every START refused with BAD_SHAPE.
 
 ``irq_o`` is a registered copy of ``|(IRQ_STATUS & IRQ_ENABLE)``. It
 rises in the cycle after a bit and its enable are both set, and falls in
@@ -350,6 +350,10 @@ AXI4 use
   whole dictionary load), however many bursts and beats it is split into.
   A transfer with several errored beats or bursts is one error, found
   when its last response has arrived.
+- A job's read (a descriptor or pilot read) is issued when the engine
+  starts it, at most 4 cycles before its ARVALID rises while the AR
+  channel is idle, and a read issued before a kill or before CTRL.ENABLE
+  clears still goes out.
 
 Statuses and stop reasons
 -------------------------
@@ -473,9 +477,9 @@ PSLVERR, so a START refused with BAD_SHAPE also sets it. A LOAD_CTRL write
 that gets PSLVERR leaves the register as it was, and an ABORT changes only
 the status, when its load ends. An ABORT while a load runs ends it
 ABORTED, and an ABORT without a running load has no effect. An aborted or
-failed load still reads to its end and drops the beats, and it ends only
-after its last read response. When several end conditions meet, ABORTED
-comes before READ_ERROR, which comes before CRC_ERROR.
+failed load still issues every read of its image and drops the beats, and
+it ends only after its last read response. When several end conditions
+meet, ABORTED comes before READ_ERROR, which comes before CRC_ERROR.
 
 The scrubber reads one row of every bank per step, every SCRUB_INTERVAL
 cycles, over the loaded rows of each VALID slot. It writes a corrected
@@ -503,20 +507,21 @@ sequencer can take a job, whether or not that job's descriptor and pilots
 have arrived, so a job held up by a slow read is caught. The count pauses
 while the job waits only for an earlier job (for the LS unit, for a free
 result set, or for its turn to write its result). When the count reaches
-WATCHDOG_LIMIT the job is killed with status WATCHDOG. A change of
-WATCHDOG_LIMIT applies to the running count.
+or passes WATCHDOG_LIMIT the job is killed with status WATCHDOG. A change
+of WATCHDOG_LIMIT applies to the running count. A kill stops the job's
+count.
 
 An ABORT write names a ring index. It kills the job with that index with
 status ABORTED if the job is live, that is, its descriptor read has been
-issued and its datapath result is not yet final (its back substitution
-has not finished). Otherwise the write is ignored, counted in
-CNT_ABORTS_IGNORED and not logged, and the job completes with its own
+issued (`AXI4 use`_) and its datapath result is not yet final (its back
+substitution has not finished). Otherwise the write is ignored, counted
+in CNT_ABORTS_IGNORED and not logged, and the job completes with its own
 status. A job that is already killed or already failed is not live.
 
-A killed job stops its own datapath work, waits for its outstanding
-AXI responses, and completes in ring order. A killed job that had not
-reached the array frees its prefetch place and the pilot buffer only once
-its last read response has arrived.
+A killed job stops its own datapath work and issues no further read,
+waits for its outstanding AXI responses, and completes in ring order. A
+killed job that had not reached the array frees its prefetch place and
+the pilot buffer only once its last read response has arrived.
 
 Admission is not seen at the ports, so the bound on it is stated as the
 next read. After a job fails (AXI error, watchdog expiry or abort), the
@@ -532,11 +537,11 @@ Error log
 
 Every fault enters the error log, which holds 16 entries. An entry that
 finds the log full is dropped and counted as lost. An entry holds a code,
-the ring index, a kind, a source, and two words of detail. For a job entry
-the code is the job's status code of that fault, ENTRY1 is the job's tag
-and the ring index is the job's. For a dictionary entry the code is the
-load status (0x07 for a scrubber finding), ENTRY1 is the dictionary ID and
-the ring index is zero.
+the ring index, a kind, a source, and two words of detail. For a job
+entry the code is the job's status code of that fault, ENTRY1 is the tag
+that the job's completion carries and the ring index is the job's. For a
+dictionary entry the code is the load status (0x07 for a scrubber
+finding), ENTRY1 is the dictionary ID and the ring index is zero.
 
 ======  ==================  ==========  ===============================================
 source  name                kind        fault
@@ -569,8 +574,8 @@ source  name                kind        fault
 ======  ==================  ==========  ===============================================
 
 ENTRY2 is zero where the table gives no detail. A job that meets a
-second fault (for example a watchdog expiry while its result write
-already failed, or a descriptor read error after an abort) logs one
+second fault (for example a result-write error after a watchdog expiry
+during the write, or a descriptor read error after an abort) logs one
 entry per fault in the order they were found, and only the first decides
 the status. A job's entries are pushed in ring order when its completion
 is started, and the faults found while its result and completion entry
@@ -613,8 +618,9 @@ Counters
   LOAD_ABORT entry.
 - CNT_WATCHDOG, CNT_ABORTS and CNT_ABORTS_IGNORED count expiries and
   ABORT writes as stated under `Watchdog and abort`_.
-- CNT_PIVOT_REJECTS adds each job's rejections when the job leaves the
-  datapath.
+- CNT_PIVOT_REJECTS adds each job's rejection count, saturated at 255,
+  when the job leaves the datapath, and a killed job's count up to its
+  kill.
 - CNT_LOAD_FAILS counts loads that ended other than OK, BAD_SHAPE
   included.
 - CNT_COMPLETION_ERR counts completion-entry writes that got SLVERR or

@@ -32,6 +32,11 @@ Conventions
 - A fixed latency L means that an input presented in cycle t gives its
   output in cycle t + L.
 - ``rhu`` and ``sat`` are the rounding and saturation of ``numerics.rst``.
+- ``omp_ram_sp`` writes when ``en_i`` and ``we_i`` are high, reads when
+  ``en_i`` alone is high, gives the read data one cycle later and holds it
+  until the next read. ``omp_ram_2p`` has one write and one read port with
+  one cycle of read latency and no read of the word written in the same
+  cycle.
 - Unit latencies are package constants in ``omp_pkg``. A unit that needs
   a different latency changes the constant, and the sequencer follows it.
 

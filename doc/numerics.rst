@@ -131,7 +131,8 @@ Pivot test and reciprocal square root
 ``s < pivot_threshold``: it joins the mask, the rejection count rises by
 one, and the search repeats on the same residual. When the rejection
 count exceeds the rejection limit the job stops with stop reason
-PIVOT_LIMIT.
+PIVOT_LIMIT. The test counts every rejection, so a limit of 255 stops the
+job at its 256th rejection, which the count reports as 255.
 
 An accepted s is a positive normal number ``1.F * 2^E``. The reciprocal
 square root is formed as follows.

@@ -165,9 +165,11 @@ An access gets PSLVERR, and a write then has no effect, when:
   16-byte aligned, or any of the four ring base registers is written
   while CTRL.ENABLE is set,
 - SQ_TAIL is written more than 256 entries ahead of SQ_HEAD, that is
-  ``(tail - head) mod 512 > 256``,
+  ``(tail - head) mod 512 > 256``, or equal to SQ_HEAD while a descriptor
+  read is in flight (`Job flow`_),
 - CQ_HEAD is written ahead of CQ_TAIL, that is ``(tail - head) mod 512 >
-  256``,
+  256``, or with ``(SQ_HEAD + f - head) mod 512 > 256``, where f is 1
+  while a descriptor read is in flight and 0 otherwise,
 - PIVOT_THRESHOLD is not a positive normal binary32 number,
 - STALL_RATIO is not a binary32 number from +0 to 1.0 or -0
   (positive subnormals are legal),
@@ -299,7 +301,10 @@ Job flow
 --------
 
 - With CTRL.ENABLE set, the engine fetches descriptors from SQ_HEAD up to
-  SQ_TAIL, and SQ_HEAD moves when a descriptor read has ended.
+  SQ_TAIL, and SQ_HEAD moves when a descriptor read has ended. A
+  descriptor read is in flight from its issue (`AXI4 use`_) until SQ_HEAD
+  moves past its entry, and one is issued only while
+  ``(SQ_TAIL - SQ_HEAD) mod 512`` is 1 to 256.
   Clearing ENABLE stops further fetches, and jobs already fetched run to
   their completions.
 - A descriptor is consumed only while ``(SQ_HEAD - CQ_HEAD) mod 512`` is
@@ -634,6 +639,9 @@ Where two requests meet
   leave the bit set.
 - A doorbell written in the cycle the fetcher compares head and tail is
   seen one cycle later. No entry is lost or fetched twice.
+- An SQ_TAIL or CQ_HEAD write is checked in its setup cycle, where a
+  descriptor read issued in that cycle counts as in flight, and no
+  descriptor read is issued in its access cycle.
 - A CQ_HEAD write frees completion space from the next cycle on.
 - An ERRLOG_POP in the cycle an entry meets a full log does not make room
   for it, and the entry is lost.

@@ -631,7 +631,8 @@ dma_wr       ``omp_dma_wr`` with         k-induction  for requests of up to 8 be
 ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order
              ``omp_job_fetch`` and                    with their own tags, the job at
              ``omp_job_handoff``                      CQ_TAIL is always held somewhere and
-                                                      never twice, slot ownership, pilot
+                                                      never twice, no descriptor read
+                                                      past SQ_TAIL, slot ownership, pilot
                                                       buffer release, and progress
 dma_rd       ``omp_dma_rd`` with         BMC, 14      read limits, routing and beat counts
              ``omp_dma_split``
@@ -640,7 +641,8 @@ dma_rd       ``omp_dma_rd`` with         BMC, 14      read limits, routing and b
 The SECDED harness has no state, so one step covers every input.
 
 The rules that can be stated inside a module also run in simulation as
-assertions at the end of that module: ``a_done_after_pilots_freed`` and
+assertions at the end of that module: ``a_tail_not_behind_read``
+(``omp_job_fetch``), ``a_done_after_pilots_freed`` and
 ``a_job_held_once`` (``omp_ring_fetch``), ``a_tail_job_held``
 (``omp_job_mgr``), ``a_entry_names_tail``, ``a_sequence_follows_tail``,
 ``a_take_starts_write``, ``a_request_taken`` and ``a_entry_beat_taken``
@@ -700,6 +702,12 @@ of a load in which no job holds it. The harness proves:
 - Nothing lost or duplicated: once consumed, the job at CQ_TAIL is in a
   place, the retire table, the done record or the completer, and no job is
   in a place and the done record at once.
+- Submission window: SQ_HEAD and a descriptor read in flight never pass
+  SQ_TAIL. The harness writes SQ_TAIL in either direction as the
+  registers allow, and a new value lands in the cycle after the write's
+  access cycle. With the register rule that ignores a read in flight and
+  the fetcher that starts a read in that access cycle, the proof fails at
+  step 4, which shows that the check is not vacuous.
 - Slot ownership: a job offered to or running on the array never uses a
   slot that a load has begun to write. The slot itself shows LOADING from
   the accepted start on, as ``interface.rst`` requires, while the job

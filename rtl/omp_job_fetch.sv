@@ -14,7 +14,9 @@ module omp_job_fetch
     input  ring_ptr_t        sq_tail_i,
     input  ring_ptr_t        cq_head_i,
     input  ring_ptr_t        cq_tail_i,
+    input  logic             pointer_write_i,  // SQ_TAIL or CQ_HEAD write in its access cycle
     output ring_ptr_t        sq_head_o,
+    output ring_ptr_t        sq_commit_o,      // SQ_HEAD plus a descriptor read in flight
     output logic             fetching_o,
 
     // descriptor reads
@@ -105,15 +107,22 @@ module omp_job_fetch
   // FETCH ADMISSION
   // A descriptor is consumed only with a completion entry reserved for it and a place in the
   // reorder table, so every consumed entry can complete without stalling half way.
+  // The registers check SQ_TAIL and CQ_HEAD writes in their setup cycle against sq_commit, so
+  // no read may start in the access cycle, when the new pointer is about to land.
   ring_ptr_t reserved;
   ring_ptr_t in_flight;
+  ring_ptr_t submitted;
   logic      start_fetch;
+  logic      read_started;
 
   assign reserved = sq_head_q - cq_head_i;
   assign in_flight = sq_head_q - cq_tail_i;
-  assign start_fetch = enable_i && (fetch_state_q == FetchIdle) && (sq_head_q != sq_tail_i)
+  assign submitted = sq_tail_i - sq_head_q;
+  assign start_fetch = enable_i && (fetch_state_q == FetchIdle) && !pointer_write_i
+      && (submitted != '0) && (submitted <= ring_ptr_t'(RingSpan))
       && free_valid_i && (reserved < ring_ptr_t'(RingSpan))
       && (in_flight < ring_ptr_t'(ReorderDepth));
+  assign read_started = start_fetch || (fetch_state_q == FetchReq) || (fetch_state_q == FetchData);
 
   // DESCRIPTOR CHECKS
   // The tag is never checked, and of each address only its alignment and range bits.
@@ -275,6 +284,7 @@ module omp_job_fetch
 
   // OUTPUTS
   assign sq_head_o         = sq_head_q;
+  assign sq_commit_o       = sq_head_q + ring_ptr_t'(read_started);
   assign fetching_o        = fetch_state_q != FetchIdle;
   assign desc_req_valid_o  = desc_req_valid_q;
   assign desc_req_o        = desc_req_q;
@@ -311,6 +321,13 @@ module omp_job_fetch
       pilot_req_valid_o && !pilot_req_ready_i |=> pilot_req_valid_o && $stable(
       pilot_req_o
   ));
+
+  a_tail_not_behind_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_tail_i - sq_commit_o <= ring_ptr_t'(RingSpan));
+
+  a_no_start_on_pointer_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pointer_write_i |-> !start_fetch);
 
   a_desc_beats_in_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

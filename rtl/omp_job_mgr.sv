@@ -97,6 +97,8 @@ module omp_job_mgr
   addr_t                       sq_base;
   ring_ptr_t                   sq_tail;
   ring_ptr_t                   sq_head;
+  ring_ptr_t                   sq_commit;
+  logic                        pointer_write;
   addr_t                       cq_base;
   ring_ptr_t                   cq_head;
   ring_ptr_t                   cq_tail;
@@ -165,6 +167,7 @@ module omp_job_mgr
       .enable_o           (enable),
       .sq_base_o          (sq_base),
       .sq_tail_o          (sq_tail),
+      .pointer_write_o    (pointer_write),
       .cq_base_o          (cq_base),
       .cq_head_o          (cq_head),
       .watchdog_limit_o   (watchdog_limit),
@@ -181,6 +184,7 @@ module omp_job_mgr
       .load_read_error_i  (load_read_error_i),
       .slot_info_i        (slot_info_i),
       .sq_head_i          (sq_head),
+      .sq_commit_i        (sq_commit),
       .cq_tail_i          (cq_tail),
       .cq_sequence_i      (cq_sequence),
       .busy_i             (busy),
@@ -215,7 +219,9 @@ module omp_job_mgr
       .watchdog_limit_i  (watchdog_limit),
       .abort_valid_i     (abort_valid),
       .abort_idx_i       (abort_idx),
+      .pointer_write_i   (pointer_write),
       .sq_head_o         (sq_head),
+      .sq_commit_o       (sq_commit),
       .fetching_o        (fetching),
       .desc_req_valid_o  (desc_req_valid_o),
       .desc_req_ready_i  (desc_req_ready_i),

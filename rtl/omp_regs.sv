@@ -20,6 +20,7 @@ module omp_regs
     output logic             enable_o,
     output addr_t            sq_base_o,
     output ring_ptr_t        sq_tail_o,
+    output logic             pointer_write_o,   // SQ_TAIL or CQ_HEAD write in its access cycle
     output addr_t            cq_base_o,
     output ring_ptr_t        cq_head_o,
     output logic      [31:0] watchdog_limit_o,
@@ -40,6 +41,7 @@ module omp_regs
 
     // engine state
     input ring_ptr_t        sq_head_i,
+    input ring_ptr_t        sq_commit_i,    // SQ_HEAD plus a descriptor read in flight
     input ring_ptr_t        cq_tail_i,
     input logic      [31:0] cq_sequence_i,
     input logic             busy_i,
@@ -175,6 +177,7 @@ module omp_regs
   logic           [         31:0] rdata_q;
   logic                           slverr_q;
   logic                           write_ok_q;
+  logic                           pointer_write_q;
 
   // ERROR LOG AND COUNTERS
   logic                           log_error;
@@ -254,8 +257,12 @@ module omp_regs
       RegSqBaseLo: value_ok = (wdata[5:0] == '0) && !enable_q;
       RegCqBaseLo: value_ok = (wdata[3:0] == '0) && !enable_q;
       RegSqBaseHi, RegCqBaseHi: value_ok = !enable_q;
-      RegSqTail: value_ok = new_pointer - sq_head_i <= ring_ptr_t'(RingSpan);
-      RegCqHead: value_ok = cq_tail_i - new_pointer <= ring_ptr_t'(RingSpan);
+      RegSqTail:
+      value_ok = (new_pointer - sq_head_i <= ring_ptr_t'(RingSpan))
+          && (new_pointer - sq_commit_i <= ring_ptr_t'(RingSpan));
+      RegCqHead:
+      value_ok = (cq_tail_i - new_pointer <= ring_ptr_t'(RingSpan))
+          && (sq_commit_i - new_pointer <= ring_ptr_t'(RingSpan));
       RegPivotThreshold:
       value_ok = !wdata[31] && (wdata[30:23] != 8'h00) && (wdata[30:23] != 8'hFF);
       RegStallRatio: value_ok = (wdata <= Fp32One) || (wdata == Fp32MinusZero);
@@ -356,16 +363,18 @@ module omp_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q    <= 1'b0;
-      rdata_q    <= '0;
-      slverr_q   <= 1'b0;
-      write_ok_q <= 1'b0;
+      armed_q         <= 1'b0;
+      rdata_q         <= '0;
+      slverr_q        <= 1'b0;
+      write_ok_q      <= 1'b0;
+      pointer_write_q <= 1'b0;
     end else begin
       if (capture) begin
-        armed_q    <= 1'b1;
-        rdata_q    <= apb_req_i.pwrite ? '0 : rdata;
-        slverr_q   <= setup_error;
-        write_ok_q <= apb_req_i.pwrite && !setup_error;
+        armed_q         <= 1'b1;
+        rdata_q         <= apb_req_i.pwrite ? '0 : rdata;
+        slverr_q        <= setup_error;
+        write_ok_q      <= apb_req_i.pwrite && !setup_error;
+        pointer_write_q <= apb_req_i.pwrite && ((offset == RegSqTail) || (offset == RegCqHead));
       end else if (access) begin
         armed_q <= 1'b0;
       end
@@ -505,6 +514,7 @@ module omp_regs
   assign enable_o               = enable_q;
   assign sq_base_o              = sq_base_q;
   assign sq_tail_o              = sq_tail_q;
+  assign pointer_write_o        = armed_q && pointer_write_q;
   assign cq_base_o              = cq_base_q;
   assign cq_head_o              = cq_head_q;
   assign watchdog_limit_o       = watchdog_limit_q;
@@ -546,6 +556,10 @@ module omp_regs
   a_cq_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cq_tail_i - cq_head_q <= ring_ptr_t'(RingSpan));
+
+  a_reserved_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_commit_i - cq_head_q <= ring_ptr_t'(RingSpan));
 
   a_error_sets_irq :
   assert property (@(posedge clk_i) disable iff (!rst_ni) log_error |=> irq_status_q[IrqError]);

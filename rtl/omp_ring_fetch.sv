@@ -16,7 +16,9 @@ module omp_ring_fetch
     input  logic      [31:0] watchdog_limit_i,
     input  logic             abort_valid_i,
     input  ring_idx_t        abort_idx_i,
+    input  logic             pointer_write_i,
     output ring_ptr_t        sq_head_o,
+    output ring_ptr_t        sq_commit_o,
     output logic             fetching_o,
 
     // descriptor reads
@@ -280,7 +282,9 @@ module omp_ring_fetch
       .sq_tail_i         (sq_tail_i),
       .cq_head_i         (cq_head_i),
       .cq_tail_i         (cq_tail_i),
+      .pointer_write_i   (pointer_write_i),
       .sq_head_o         (sq_head),
+      .sq_commit_o       (sq_commit_o),
       .fetching_o        (fetching_o),
       .desc_req_valid_o  (desc_req_valid_o),
       .desc_req_ready_i  (desc_req_ready_i),

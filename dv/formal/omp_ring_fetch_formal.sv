@@ -9,6 +9,7 @@ module omp_ring_fetch_formal
     input logic      enable_i,
     input ring_ptr_t sq_tail_i,
     input ring_ptr_t cq_head_i,
+    input logic      pointer_write_i,  // access cycle of an SQ_TAIL or CQ_HEAD write
     input logic      abort_valid_i,
     input ring_idx_t abort_idx_i,
 
@@ -57,6 +58,7 @@ module omp_ring_fetch_formal
 
   // DESIGN
   ring_ptr_t    sq_head;
+  ring_ptr_t    sq_commit;
   ring_ptr_t    cq_tail;
   logic         fetching;
   logic         desc_req_valid;
@@ -105,7 +107,9 @@ module omp_ring_fetch_formal
       .watchdog_limit_i  (WatchdogLimit),
       .abort_valid_i     (abort_valid_i),
       .abort_idx_i       (abort_idx_i),
+      .pointer_write_i   (pointer_write_i),
       .sq_head_o         (sq_head),
+      .sq_commit_o       (sq_commit),
       .fetching_o        (fetching),
       .desc_req_valid_o  (desc_req_valid),
       .desc_req_ready_i  (desc_req_ready_i),
@@ -393,22 +397,37 @@ module omp_ring_fetch_formal
   // ENVIRONMENT
   ring_ptr_t sq_tail_q;
   ring_ptr_t cq_head_q;
+  ring_ptr_t sq_head_q;
+  ring_ptr_t sq_commit_q;
+  logic      pointer_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_tail_q <= '0;
-      cq_head_q <= '0;
+      sq_tail_q       <= '0;
+      cq_head_q       <= '0;
+      sq_head_q       <= '0;
+      sq_commit_q     <= '0;
+      pointer_write_q <= 1'b0;
     end else begin
-      sq_tail_q <= sq_tail_i;
-      cq_head_q <= cq_head_i;
+      sq_tail_q       <= sq_tail_i;
+      cq_head_q       <= cq_head_i;
+      sq_head_q       <= sq_head;
+      sq_commit_q     <= sq_commit;
+      pointer_write_q <= pointer_write_i;
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      // the host moves SQ_TAIL and CQ_HEAD forward inside their windows
-      assume (ring_ptr_t'(sq_tail_i - sq_head) <= ring_ptr_t'(RingSpan));
-      assume (ring_ptr_t'(sq_tail_i - sq_tail_q) <= ring_ptr_t'(RingSpan));
+      // The host writes SQ_TAIL as the registers allow it, in either direction, and moves
+      // CQ_HEAD forward. A new pointer lands in the cycle after its write's access cycle. The
+      // registers check it in the setup cycle, and sq_commit is the same in the access cycle
+      // because no read starts there.
+      assume (!(pointer_write_i && pointer_write_q));
+      assume (sq_tail_i == sq_tail_q || (pointer_write_q
+          && ring_ptr_t'(sq_tail_i - sq_head_q) <= ring_ptr_t'(RingSpan)
+          && ring_ptr_t'(sq_tail_i - sq_commit_q) <= ring_ptr_t'(RingSpan)));
+      assume (cq_head_i == cq_head_q || pointer_write_q);
       assume (ring_ptr_t'(cq_tail - cq_head_i) <= ring_ptr_t'(RingSpan));
       assume (ring_ptr_t'(cq_head_i - cq_head_q) <= ring_ptr_t'(cq_tail - cq_head_q));
       // the sequencer
@@ -463,6 +482,9 @@ module omp_ring_fetch_formal
   always_comb begin
     if (rst_ni) begin
       assert (ring_ptr_t'(sq_head - cq_tail_q) <= ring_ptr_t'(ReorderDepth));
+      // no descriptor past SQ_TAIL is read
+      assert (ring_ptr_t'(sq_tail_i - sq_head) <= ring_ptr_t'(RingSpan));
+      assert (ring_ptr_t'(sq_tail_i - sq_commit) <= ring_ptr_t'(RingSpan));
       assert (!(take_dead || take_rec) || sq_head != cq_tail_q);
       assert (!take_dead || dead.tag == 32'(cq_tail_q[RingIdxW-1:0])
           || desc_failed_q[cq_tail_q[ReorderW-1:0]]);

@@ -165,9 +165,11 @@ An access gets PSLVERR, and a write then has no effect, when:
   16-byte aligned, or any of the four ring base registers is written
   while CTRL.ENABLE is set,
 - SQ_TAIL is written more than 256 entries ahead of SQ_HEAD, that is
-  ``(tail - head) mod 512 > 256``,
+  ``(tail - head) mod 512 > 256``, or equal to SQ_HEAD while a descriptor
+  read is in flight (`Job flow`_),
 - CQ_HEAD is written ahead of CQ_TAIL, that is ``(tail - head) mod 512 >
-  256``,
+  256``, or with ``(SQ_HEAD + f - head) mod 512 > 256``, where f is 1
+  while a descriptor read is in flight and 0 otherwise,
 - PIVOT_THRESHOLD is not a positive normal binary32 number,
 - STALL_RATIO is not a binary32 number from +0 to 1.0 or -0
   (positive subnormals are legal),
@@ -186,8 +188,8 @@ IRQ_STATUS bits are set by hardware and cleared by writing one to them:
   whose entry write failed,
 - ERROR for every fault that enters the error log or is counted as lost
   there,
-- LOAD_DONE for every load end and for every START refused with
-  BAD_SHAPE.
+- LOAD_DONE for every load end, in the cycle after LOAD_STATUS first
+  shows the end, and for every START refused with BAD_SHAPE.
 
 ``irq_o`` is a registered copy of ``|(IRQ_STATUS & IRQ_ENABLE)``. It
 rises in the cycle after a bit and its enable are both set, and falls in
@@ -299,7 +301,10 @@ Job flow
 --------
 
 - With CTRL.ENABLE set, the engine fetches descriptors from SQ_HEAD up to
-  SQ_TAIL, and SQ_HEAD moves when a descriptor read has ended.
+  SQ_TAIL, and SQ_HEAD moves when a descriptor read has ended. A
+  descriptor read is in flight from its issue (`AXI4 use`_) until SQ_HEAD
+  moves past its entry, and one is issued only while
+  ``(SQ_TAIL - SQ_HEAD) mod 512`` is 1 to 256.
   Clearing ENABLE stops further fetches, and jobs already fetched run to
   their completions.
 - A descriptor is consumed only while ``(SQ_HEAD - CQ_HEAD) mod 512`` is
@@ -350,6 +355,10 @@ AXI4 use
   whole dictionary load), however many bursts and beats it is split into.
   A transfer with several errored beats or bursts is one error, found
   when its last response has arrived.
+- A job's read (a descriptor or pilot read) is issued when the engine
+  starts it, at most 4 cycles before its ARVALID rises while the AR
+  channel is idle, and a read issued before a kill or before CTRL.ENABLE
+  clears still goes out.
 
 Statuses and stop reasons
 -------------------------
@@ -473,9 +482,9 @@ PSLVERR, so a START refused with BAD_SHAPE also sets it. A LOAD_CTRL write
 that gets PSLVERR leaves the register as it was, and an ABORT changes only
 the status, when its load ends. An ABORT while a load runs ends it
 ABORTED, and an ABORT without a running load has no effect. An aborted or
-failed load still reads to its end and drops the beats, and it ends only
-after its last read response. When several end conditions meet, ABORTED
-comes before READ_ERROR, which comes before CRC_ERROR.
+failed load still issues every read of its image and drops the beats, and
+it ends only after its last read response. When several end conditions
+meet, ABORTED comes before READ_ERROR, which comes before CRC_ERROR.
 
 The scrubber reads one row of every bank per step, every SCRUB_INTERVAL
 cycles, over the loaded rows of each VALID slot. It writes a corrected
@@ -503,20 +512,21 @@ sequencer can take a job, whether or not that job's descriptor and pilots
 have arrived, so a job held up by a slow read is caught. The count pauses
 while the job waits only for an earlier job (for the LS unit, for a free
 result set, or for its turn to write its result). When the count reaches
-WATCHDOG_LIMIT the job is killed with status WATCHDOG. A change of
-WATCHDOG_LIMIT applies to the running count.
+or passes WATCHDOG_LIMIT the job is killed with status WATCHDOG. A change
+of WATCHDOG_LIMIT applies to the running count. A kill stops the job's
+count.
 
 An ABORT write names a ring index. It kills the job with that index with
 status ABORTED if the job is live, that is, its descriptor read has been
-issued and its datapath result is not yet final (its back substitution
-has not finished). Otherwise the write is ignored, counted in
-CNT_ABORTS_IGNORED and not logged, and the job completes with its own
+issued (`AXI4 use`_) and its datapath result is not yet final (its back
+substitution has not finished). Otherwise the write is ignored, counted
+in CNT_ABORTS_IGNORED and not logged, and the job completes with its own
 status. A job that is already killed or already failed is not live.
 
-A killed job stops its own datapath work, waits for its outstanding
-AXI responses, and completes in ring order. A killed job that had not
-reached the array frees its prefetch place and the pilot buffer only once
-its last read response has arrived.
+A killed job stops its own datapath work and issues no further read,
+waits for its outstanding AXI responses, and completes in ring order. A
+killed job that had not reached the array frees its prefetch place and
+the pilot buffer only once its last read response has arrived.
 
 Admission is not seen at the ports, so the bound on it is stated as the
 next read. After a job fails (AXI error, watchdog expiry or abort), the
@@ -532,11 +542,11 @@ Error log
 
 Every fault enters the error log, which holds 16 entries. An entry that
 finds the log full is dropped and counted as lost. An entry holds a code,
-the ring index, a kind, a source, and two words of detail. For a job entry
-the code is the job's status code of that fault, ENTRY1 is the job's tag
-and the ring index is the job's. For a dictionary entry the code is the
-load status (0x07 for a scrubber finding), ENTRY1 is the dictionary ID and
-the ring index is zero.
+the ring index, a kind, a source, and two words of detail. For a job
+entry the code is the job's status code of that fault, ENTRY1 is the tag
+that the job's completion carries and the ring index is the job's. For a
+dictionary entry the code is the load status (0x07 for a scrubber
+finding), ENTRY1 is the dictionary ID and the ring index is zero.
 
 ======  ==================  ==========  ===============================================
 source  name                kind        fault
@@ -569,8 +579,8 @@ source  name                kind        fault
 ======  ==================  ==========  ===============================================
 
 ENTRY2 is zero where the table gives no detail. A job that meets a
-second fault (for example a watchdog expiry while its result write
-already failed, or a descriptor read error after an abort) logs one
+second fault (for example a result-write error after a watchdog expiry
+during the write, or a descriptor read error after an abort) logs one
 entry per fault in the order they were found, and only the first decides
 the status. A job's entries are pushed in ring order when its completion
 is started, and the faults found while its result and completion entry
@@ -613,8 +623,9 @@ Counters
   LOAD_ABORT entry.
 - CNT_WATCHDOG, CNT_ABORTS and CNT_ABORTS_IGNORED count expiries and
   ABORT writes as stated under `Watchdog and abort`_.
-- CNT_PIVOT_REJECTS adds each job's rejections when the job leaves the
-  datapath.
+- CNT_PIVOT_REJECTS adds each job's rejection count, saturated at 255,
+  when the job leaves the datapath, and a killed job's count up to its
+  kill.
 - CNT_LOAD_FAILS counts loads that ended other than OK, BAD_SHAPE
   included.
 - CNT_COMPLETION_ERR counts completion-entry writes that got SLVERR or
@@ -628,6 +639,9 @@ Where two requests meet
   leave the bit set.
 - A doorbell written in the cycle the fetcher compares head and tail is
   seen one cycle later. No entry is lost or fetched twice.
+- An SQ_TAIL or CQ_HEAD write is checked in its setup cycle, where a
+  descriptor read issued in that cycle counts as in flight, and no
+  descriptor read is issued in its access cycle.
 - A CQ_HEAD write frees completion space from the next cycle on.
 - An ERRLOG_POP in the cycle an entry meets a full log does not make room
   for it, and the entry is lost.

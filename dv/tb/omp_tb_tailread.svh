@@ -7,9 +7,10 @@ localparam int unsigned TailDead = 20;  // entries of M = 0 behind the jobs
 localparam int unsigned TailHeld = 5;  // entry whose read is held
 localparam int unsigned TailHold = 200;  // cycles before its first beat
 
-// The fetcher may start the read a few cycles before ARVALID rises, so a write whose setup
-// cycle comes up to this many cycles before the AR handshake may get either answer.
-localparam int TailEarly = 16;
+// A job read is issued up to 4 cycles before its ARVALID rises, so a write whose setup cycle
+// comes that close before the AR handshake may get either answer. In this test the writes are
+// refused from 4 cycles before on.
+localparam int TailEarly = 4;
 
 localparam int TailStartLow = -16;
 localparam int TailStartHigh = 20;
@@ -270,7 +271,7 @@ task test_tail_behind_read();
   for (int offset = TailStartLow; offset <= TailStartHigh; offset++)
     check(tail_start_seen.exists(offset), $sformatf(
           "no round met offset %0d from the AR handshake", offset));
-  $display("start of the read: refused from %0d cycles after the AR, accepted up to %0d",
+  $display("start of the read: refused from offset %0d, accepted up to offset %0d",
            tail_first_refused, tail_last_accepted);
 
   // end of the read

@@ -182,6 +182,96 @@ reason STALLED. ``corner_stops`` in ``make test`` reaches this with pilots
 orthogonal to both columns of a 16 x 2 dictionary. Such pilots raise the
 energy in about one job of four, so the test submits jobs until one does.
 
+Kills
+~~~~~
+
+A kill of the array job in cycle t squashes the slot pipe, drops the LS
+ops of the job that ``omp_seq_ls`` has not yet sent, and holds the job in
+the drain state. The job completes once ``DrainCycles`` (32) have passed
+and no pivot result is owed to it, and only then can the sequencer take
+the next job.
+
+The flush leaves the output register of ``omp_seq_ls`` alone, because an
+op there must hold until the LS unit takes it. A pivot op sent there
+before the kill is therefore taken later, and while an earlier job's back
+substitution holds ``op_ready`` low it waits for the rest of that solve.
+The pivot result does not name its job, so ``omp_seq_ls`` sets
+``pivot_owed`` when it sends a pivot op and clears it with
+``pivot_valid``, and the drain does not end while it is set. We keep the
+next job off the array instead of dropping the stale result by count, as
+the search reports are dropped. The result goes straight from the LS unit
+to the orthogonalizer's scale registers, where a count in the sequencer
+cannot stop it, and ``a_pivot_expected`` requires that no pivot result
+reach a live job that does not wait for one. A job that is not killed
+never waits on the flag, so its cycles do not change.
+
+These results of the array, the stores and the LS unit can arrive after
+the kill. Each is tied to its job or arrives within the drain's 32 cycles,
+except the pivot result, which the drain waits for. In the kill sweeps on
+build 1 no tree sum, verdict or search report came later than the bounds
+below.
+
+==========================  ===================  ==========================================
+result                      latest arrival       what keeps it from the next job
+==========================  ===================  ==========================================
+tree sum                    t + 6                taken only while the job is live and not
+                                                 draining, and the kill cycle's sum is
+                                                 flushed
+energy verdict              t + 10               ignored in the drain, and the next job
+                                                 opens its verdict only after its own E0
+stall limit in              t + 16               the next job's first stall test follows
+``omp_orth_stop``                                its own E0 and first iteration
+search report               t + 10               dropped by count (``omp_seq_support``)
+dictionary ECC flag         t + 5                ring index, and ignored in the drain
+Q store and pilot buffer    t + 3                ignored in the drain, and ring index on the
+ECC flags                                        way to the job manager
+pivot result                1,300 cycles after   ``pivot_owed``, the drain waits
+                            an earlier job's
+                            solve op was taken
+``bs_done``                 any time             ring index of the record, and a job killed
+                                                 on the array asks for no solve
+R store ECC flag            during the solve     ring index of the solving job, to the job
+                                                 manager only
+``bs_busy``                 level                read only for kills of jobs in back
+                                                 substitution and for the LS wait
+==========================  ===================  ==========================================
+
+A stale ``LsStoreR`` or ``LsStoreZ`` op left in the output register
+returns nothing. It writes R, z and the support list of the killed job
+ahead of every op of a later job, which writes its own entries before it
+reads them.
+
+The drain is longest when the killed job sends its first pivot op just
+after an earlier job's 32-column solve op was taken. The LS unit takes its
+next op 1,264 cycles after the solve op (7 + 2k cycles for each column k
+from 31 down to 7, 21 cycles for each of columns 6 to 1, and 13 cycles for
+the conversion, the last column and the FMA pipes). The pivot then takes
+35 cycles from intake to ``pivot_valid``, so the drain ends at most 1,300
+cycles after the solve op was taken. Neither figure depends on LANES, so
+the bound holds for build 0. On build 1 a job of M = 1 and N = 1 sends its
+pivot op 48 cycles after the solve op at the earliest, which leaves a
+drain of up to 1,252 cycles after the kill.
+
+No job read is due during that wait. The solving job keeps its prefetch
+place until its done, which follows ``bs_done``, and the killed job holds
+the other place. The next descriptor read comes 7 cycles after
+``bs_done``, while the drain still waits for the pivot, so the drain does
+not move it. In a 1,247-cycle drain on build 1 that read came 1,220
+cycles after the abort write.
+
+==================================  ================  ==================================
+assertion                           module            fails when
+==================================  ================  ==================================
+``a_pivot_result_owed``             ``omp_seq_ls``    a pivot result comes with none owed
+``a_one_pivot_owed``                ``omp_seq_ls``    a pivot op is sent while a result
+                                                      is owed
+``a_pivot_owed_to_waiting_job``     ``omp_seq_fsm``   a result is owed to a job that is
+                                                      neither in the pivot wait nor
+                                                      draining
+``a_drain_ends_without_pivot``      ``omp_seq_fsm``   the drain ends while a result is
+                                                      owed
+==================================  ================  ==================================
+
 Dictionary reads
 ----------------
 

@@ -121,6 +121,7 @@ module omp_seq
   ring_idx_t                             ls_bs_ring_idx;
   logic                                  ls_bs_queued;
   logic                                  ls_job_idle;
+  logic                                  ls_pivot_owed;
 
   // ECC OF THE ARRAY JOB
   logic            [DictReadLatency-1:0] spec_pipe_q;
@@ -218,6 +219,7 @@ module omp_seq
       .records_full_i   (records_full),
       .ls_job_idle_i    (ls_job_idle),
       .ls_bs_pending_i  (ls_bs_pending),
+      .ls_pivot_owed_i  (ls_pivot_owed),
       .result_have_i    (best_have_q),
       .result_found_i   (best_found_q),
       .result_atom_i    (best_atom_q),
@@ -328,9 +330,11 @@ module omp_seq
       .bs_pending_ring_idx_o(ls_bs_ring_idx),
       .bs_queued_o          (ls_bs_queued),
       .job_idle_o           (ls_job_idle),
+      .pivot_owed_o         (ls_pivot_owed),
       .op_valid_o           (ls_op_valid_o),
       .op_ready_i           (ls_op_ready_i),
-      .op_o                 (ls_op_o)
+      .op_o                 (ls_op_o),
+      .pivot_valid_i        (pivot_valid_i)
   );
 
   // SUPPORT BOOKKEEPING

@@ -34,6 +34,7 @@ module omp_seq_fsm
     input  logic                                records_full_i,
     input  logic                                ls_job_idle_i,
     input  logic                                ls_bs_pending_i,
+    input  logic                                ls_pivot_owed_i,    // pivot result still to come
     input  logic                                result_have_i,      // search result held
     input  logic                                result_found_i,
     input  logic            [        AtomW-1:0] result_atom_i,
@@ -459,7 +460,7 @@ module omp_seq_fsm
       SeqDrain: begin
         ecc_d     = ecc_q;
         ecc_src_d = ecc_src_q;
-        if (wait_q == '0 && !records_full_i) begin
+        if (wait_q == '0 && !ls_pivot_owed_i && !records_full_i) begin
           push_o = 1'b1;
           push_entry_o.valid = 1'b1;
           push_entry_o.done = '{
@@ -525,6 +526,9 @@ module omp_seq_fsm
     // ECC_UNCORRECTABLE if it had already read a double-bit error. Pilots that are ready but
     // not yet moved are released at once. A kill in the cycle that hands the job to its back
     // substitution cancels the hand-off, so the job must stay live through the drain.
+    // The drain also waits for a pivot result still owed. A pivot op already in the LS unit's
+    // input register cannot be recalled and can wait there behind an earlier job's back
+    // substitution, and the next job would take its result as its own.
     if (kill_array_o) begin
       squash_o       = 1'b1;
       pass_end_d     = '0;
@@ -630,6 +634,17 @@ module omp_seq_fsm
 
   a_finish_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_o |-> live_q && !live_d);
+
+  a_pivot_owed_to_waiting_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ls_pivot_owed_i |-> live_q &&
+      (state_q == SeqDrain || (state_q == SeqPivotWait && pivot_wait_q)))
+  else $error("pivot result owed to a job that does not wait for it");
+
+  a_drain_ends_without_pivot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SeqDrain && state_d != SeqDrain |-> !ls_pivot_owed_i)
+  else $error("drain ends while a pivot result is owed");
 `endif
 
 endmodule

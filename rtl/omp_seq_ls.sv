@@ -30,10 +30,12 @@ module omp_seq_ls
     output ring_idx_t               bs_pending_ring_idx_o,
     output logic                    bs_queued_o,            // solve op here or in the output
     output logic                    job_idle_o,             // no op of the array job waits
+    output logic                    pivot_owed_o,           // pivot op sent, its result not back
     // LS unit
     output logic                    op_valid_o,
     input  logic                    op_ready_i,
-    output omp_ls_op_t              op_o
+    output omp_ls_op_t              op_o,
+    input  logic                    pivot_valid_i
 );
 
   localparam int unsigned RW = OpW + 1;  // c1 + c2
@@ -108,6 +110,7 @@ module omp_seq_ls
   logic                    bs_rset_q;
   logic        [   KW-1:0] bs_support_q;
   logic        [     31:0] bs_energy_q;
+  logic                    pivot_owed_q;
 
   // OUTPUT SELECT
   // A back substitution waiting here belongs to an older job than every other op.
@@ -177,6 +180,7 @@ module omp_seq_ls
       bs_rset_q     <= 1'b0;
       bs_support_q  <= '0;
       bs_energy_q   <= '0;
+      pivot_owed_q  <= 1'b0;
     end else begin
       // output register
       if (send_bs || send_r || send_pivot || send_z) begin
@@ -224,6 +228,14 @@ module omp_seq_ls
         end
       end
 
+      // A pivot op in the output register stays there through a flush until the LS unit takes
+      // it, so its result is owed from here on, also to a killed job.
+      if (send_pivot) begin
+        pivot_owed_q <= 1'b1;
+      end else if (pivot_valid_i) begin
+        pivot_owed_q <= 1'b0;
+      end
+
       // back substitution
       if (bs_req_i) begin
         bs_pend_q     <= 1'b1;
@@ -241,6 +253,7 @@ module omp_seq_ls
   assign bs_pending_ring_idx_o = bs_ring_idx_q;
   assign bs_queued_o = bs_pend_q || (op_valid_o && op_o.kind == LsBacksub);
   assign job_idle_o = !pivot_pend_q && !z_pend_q && r_next_q >= r_avail_q;
+  assign pivot_owed_o = pivot_owed_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -261,6 +274,14 @@ module omp_seq_ls
   a_no_z_overrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sum_take && sum_kind == SumTagZ |-> !z_pend_q);
+
+  a_pivot_result_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pivot_valid_i |-> pivot_owed_q)
+  else $error("pivot result with no pivot op sent");
+
+  a_one_pivot_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_pivot |-> !pivot_owed_q)
+  else $error("pivot op sent while the previous result is owed");
 
   a_c2_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -205,6 +205,15 @@ cannot stop it, and ``a_pivot_expected`` requires that no pivot result
 reach a live job that does not wait for one. A job that is not killed
 never waits on the flag, so its cycles do not change.
 
+The kill is acknowledged once the 32 cycles are over, also while a pivot
+result is still owed. The job manager sends one kill at a time, so a kill
+of the solving job would otherwise wait for the end of the very solve it
+should stop. The next kill can only name that job, because it and the
+killed job hold both prefetch places, and the LS unit then stops the
+solve, so the pivot comes back soon after. On build 1, with an abort of the solving job
+12 cycles after the abort of the killed job, the drain took 72 cycles and
+the next job read came 43 cycles after the second abort write.
+
 These results of the array, the stores and the LS unit can arrive after
 the kill. Each is tied to its job or arrives within the drain's 32 cycles,
 except the pivot result, which the drain waits for. In the kill sweeps on
@@ -242,7 +251,8 @@ ahead of every op of a later job, which writes its own entries before it
 reads them.
 
 The drain is longest when the killed job sends its first pivot op just
-after an earlier job's 32-column solve op was taken. The LS unit takes its
+after an earlier job's 32-column solve op was taken, and that job is not
+killed as well. The LS unit takes its
 next op 1,264 cycles after the solve op (7 + 2k cycles for each column k
 from 31 down to 7, 21 cycles for each of columns 6 to 1, and 13 cycles for
 the conversion, the last column and the FMA pipes). The pivot then takes
@@ -270,6 +280,8 @@ assertion                           module            fails when
                                                       draining
 ``a_drain_ends_without_pivot``      ``omp_seq_fsm``   the drain ends while a result is
                                                       owed
+``a_drain_acked_once``              ``omp_seq_fsm``   the drained job leaves before its
+                                                      kill is acknowledged
 ==================================  ================  ==================================
 
 Dictionary reads

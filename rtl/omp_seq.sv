@@ -102,6 +102,7 @@ module omp_seq
   logic                                  best_clear;
   logic                                  push_rec;
   omp_seq_record_t                       push_entry;
+  logic                                  drain_ack;
 
   logic                                  pilot_read_last;
   logic                                  spec_read;
@@ -260,7 +261,8 @@ module omp_seq
       .select_o         (select_atom),
       .best_clear_o     (best_clear),
       .push_o           (push_rec),
-      .push_entry_o     (push_entry)
+      .push_entry_o     (push_entry),
+      .drain_ack_o      (drain_ack)
   );
 
   // MICRO-OP PROGRAM
@@ -368,7 +370,7 @@ module omp_seq
       .rst_ni            (rst_ni),
       .push_i            (push_rec),
       .push_entry_i      (push_entry),
-      .drain_push_i      (state_q == SeqDrain && push_rec),
+      .drain_ack_i       (drain_ack),
       .kill_valid_i      (kill_valid_i),
       .kill_ring_idx_i   (kill_ring_idx_i),
       .kill_array_i      (kill_array),

@@ -6,7 +6,7 @@ module omp_seq_done
     input  logic            rst_ni,
     input  logic            push_i,              // a job leaves the array
     input  omp_seq_record_t push_entry_i,
-    input  logic            drain_push_i,        // the pushed job was killed on the array
+    input  logic            drain_ack_i,         // the kill of the array job has drained
     input  logic            kill_valid_i,
     input  ring_idx_t       kill_ring_idx_i,
     input  logic            kill_array_i,        // the kill names the job on the array
@@ -91,7 +91,7 @@ module omp_seq_done
 
   // KILL ACKNOWLEDGE
   // Every kill is acknowledged once, at once when no work of the named job is held here.
-  assign ack_add = 2'(kill_valid_i && !kill_array_i && !kill_record_hit) + 2'(drain_push_i) +
+  assign ack_add = 2'(kill_valid_i && !kill_array_i && !kill_record_hit) + 2'(drain_ack_i) +
                    2'(kill_wait_done);
 
   always_comb begin

@@ -78,7 +78,8 @@ module omp_seq_fsm
     output logic                                select_o,           // atom enters the support
     output logic                                best_clear_o,
     output logic                                push_o,
-    output omp_seq_record_t                     push_entry_o
+    output omp_seq_record_t                     push_entry_o,
+    output logic                                drain_ack_o         // kill of the array job acked
 );
 
   localparam int unsigned DrainCycles = 32;  // slot pipe, tree and search latencies
@@ -113,6 +114,7 @@ module omp_seq_fsm
   logic verdict_e0_q, verdict_e0_d;
   logic pivot_wait_q, pivot_wait_d;
   logic freed_q, freed_d;  // pilot buffer released
+  logic drain_acked_q, drain_acked_d;
   omp_stop_e stop_q, stop_d;
   omp_status_e status_q, status_d;
   logic [KW-1:0] fin_support_q, fin_support_d;
@@ -210,6 +212,7 @@ module omp_seq_fsm
     verdict_e0_d   = verdict_e0_q;
     pivot_wait_d   = pivot_wait_q;
     freed_d        = freed_q || pilot_read_last_i;
+    drain_acked_d  = drain_acked_q;
     stop_d         = stop_q;
     status_d       = status_q;
     fin_support_d  = fin_support_q;
@@ -224,6 +227,7 @@ module omp_seq_fsm
     select_o       = 1'b0;
     push_o         = 1'b0;
     push_entry_o   = '0;
+    drain_ack_o    = 1'b0;
 
     case (state_q)
       SeqIdle: begin
@@ -460,21 +464,25 @@ module omp_seq_fsm
       SeqDrain: begin
         ecc_d     = ecc_q;
         ecc_src_d = ecc_src_q;
-        if (wait_q == '0 && !ls_pivot_owed_i && !records_full_i) begin
-          push_o = 1'b1;
-          push_entry_o.valid = 1'b1;
-          push_entry_o.done = '{
-              ring_idx: job_q.ring_idx,
-              rset: job_q.rset,
-              status: ecc_q ? StatusEccUncorrectable : StatusAborted,
-              err_src: ecc_q ? ecc_src_q : ErrSrcNone,
-              stop: StopNone,
-              support: support_q,
-              iterations: iter_q,
-              rejects: rej_q
-          };
-          state_d = SeqIdle;
-          live_d = 1'b0;
+        if (wait_q == '0 && !records_full_i) begin
+          drain_ack_o   = !drain_acked_q;
+          drain_acked_d = 1'b1;
+          if (!ls_pivot_owed_i) begin
+            push_o = 1'b1;
+            push_entry_o.valid = 1'b1;
+            push_entry_o.done = '{
+                ring_idx: job_q.ring_idx,
+                rset: job_q.rset,
+                status: ecc_q ? StatusEccUncorrectable : StatusAborted,
+                err_src: ecc_q ? ecc_src_q : ErrSrcNone,
+                stop: StopNone,
+                support: support_q,
+                iterations: iter_q,
+                rejects: rej_q
+            };
+            state_d = SeqIdle;
+            live_d = 1'b0;
+          end
         end
       end
 
@@ -528,7 +536,8 @@ module omp_seq_fsm
     // substitution cancels the hand-off, so the job must stay live through the drain.
     // The drain also waits for a pivot result still owed. A pivot op already in the LS unit's
     // input register cannot be recalled and can wait there behind an earlier job's back
-    // substitution, and the next job would take its result as its own.
+    // substitution, and the next job would take its result as its own. The kill is acked
+    // when DrainCycles are over, so that a kill of that earlier job can stop its solve.
     if (kill_array_o) begin
       squash_o       = 1'b1;
       pass_end_d     = '0;
@@ -537,6 +546,7 @@ module omp_seq_fsm
       push_o         = 1'b0;
       push_entry_o   = '0;
       flush_ls_o     = 1'b1;
+      drain_acked_d  = 1'b0;
       state_d        = SeqDrain;
       wait_d         = time_t'(DrainCycles);
       pivot_wait_d   = 1'b0;
@@ -573,6 +583,7 @@ module omp_seq_fsm
       verdict_e0_q   <= 1'b0;
       pivot_wait_q   <= 1'b0;
       freed_q        <= 1'b0;
+      drain_acked_q  <= 1'b0;
       stop_q         <= StopNone;
       status_q       <= StatusOk;
       fin_support_q  <= '0;
@@ -601,6 +612,7 @@ module omp_seq_fsm
       verdict_e0_q   <= verdict_e0_d;
       pivot_wait_q   <= pivot_wait_d;
       freed_q        <= freed_d;
+      drain_acked_q  <= drain_acked_d;
       stop_q         <= stop_d;
       status_q       <= status_d;
       fin_support_q  <= fin_support_d;
@@ -645,6 +657,11 @@ module omp_seq_fsm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == SeqDrain && state_d != SeqDrain |-> !ls_pivot_owed_i)
   else $error("drain ends while a pivot result is owed");
+
+  a_drain_acked_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SeqDrain && push_o |-> drain_ack_o || drain_acked_q)
+  else $error("drained job leaves without its kill acked");
 `endif
 
 endmodule

@@ -103,7 +103,8 @@ Job handshake
   as long as it is high.
 - ``kill_valid`` is a one-cycle pulse with a ring index and stops that job
   only. One kill is outstanding at a time. It ends with ``kill_ack`` once
-  the named job's datapath work has stopped, or with that job's done,
+  the named job's datapath work has stopped, but for a pivot result still
+  owed to it (see Kills under the sequencer), or with that job's done,
   whichever comes first. A kill that names a job in back substitution
   stops the LS unit's solve, which still pulses ``bs_done_valid`` for the
   job once its pipelines are empty.
@@ -215,9 +216,10 @@ result is still owed. The job manager sends one kill at a time, so a kill
 of the solving job would otherwise wait for the end of the very solve it
 should stop. The next kill can only name that job, because it and the
 killed job hold both prefetch places, and the LS unit then stops the
-solve, so the pivot comes back soon after. On build 1, with an abort of the solving job
-12 cycles after the abort of the killed job, the drain took 72 cycles and
-the next job read came 43 cycles after the second abort write.
+solve, so the pivot comes back soon after. On build 1, with an abort of
+the solving job 12 cycles after the abort of the killed job, the drain
+took 72 cycles and the next job read came 43 cycles after the second
+abort write.
 
 These results of the array, the stores and the LS unit can arrive after
 the kill. Each is tied to its job or arrives within the drain's 32 cycles,

@@ -244,6 +244,7 @@ ECC flags                                        way to the job manager
 pivot result                1,300 cycles after   ``pivot_owed``, the drain waits
                             an earlier job's
                             solve op was taken
+                            (4,560 at K_MAX 64)
 ``bs_done``                 any time             ring index of the record, and a job killed
                                                  on the array asks for no solve
 R store ECC flag            during the solve     ring index of the solving job, to the job
@@ -258,16 +259,17 @@ ahead of every op of a later job, which writes its own entries before it
 reads them.
 
 The drain is longest when the killed job sends its first pivot op just
-after an earlier job's 32-column solve op was taken, and that job is not
-killed as well. The LS unit takes its
-next op 1,264 cycles after the solve op (7 + 2k cycles for each column k
-from 31 down to 7, 21 cycles for each of columns 6 to 1, and 13 cycles for
-the conversion, the last column and the FMA pipes). The pivot then takes
-35 cycles from intake to ``pivot_valid``, so the drain ends at most 1,300
-cycles after the solve op was taken. Neither figure depends on LANES, so
-the bound holds for build 0. On build 1 a job of M = 1 and N = 1 sends its
-pivot op 48 cycles after the solve op at the earliest, which leaves a
-drain of up to 1,252 cycles after the kill.
+after an earlier job's solve op was taken, and that job is not killed as
+well. After a 32-column solve op the LS unit takes its next op 1,264
+cycles later (7 + 2k cycles for each column k from 31 down to 7, 21
+cycles for each of columns 6 to 1, and 13 cycles for the conversion, the
+last column and the FMA pipes). The pivot then takes 35 cycles from
+intake to ``pivot_valid``, so the drain ends at most 1,300 cycles after
+the solve op was taken. Neither figure depends on LANES, so the bound
+holds for builds 0 and 1. A 64-column solve (build 4) takes 4,525 cycles,
+so there the drain can last about 4,560 cycles. On build 1 a job of
+M = 1 and N = 1 sends its pivot op 48 cycles after the solve op at the
+earliest, which leaves a drain of up to 1,252 cycles after the kill.
 
 No job read is due during that wait. The solving job keeps its prefetch
 place until its done, which follows ``bs_done``, and the killed job holds
@@ -732,7 +734,7 @@ dma_wr       ``omp_dma_wr`` with         k-induction  for requests of up to 8 be
                                                       previous one is done, its first
                                                       beat comes in the next cycle, and
                                                       its done comes after its last beat
-ring_fetch   ``omp_ring_fetch`` with     BMC, 24      jobs reach the completer in ring order
+ring_fetch   ``omp_ring_fetch`` with     BMC, 28      jobs reach the completer in ring order
              ``omp_job_fetch`` and                    with their own tags, the job at
              ``omp_job_handoff``                      CQ_TAIL is always held somewhere and
                                                       never twice, no descriptor read
@@ -806,12 +808,15 @@ of a load in which no job holds it. The harness proves:
 - Nothing lost or duplicated: once consumed, the job at CQ_TAIL is in a
   place, the retire table, the done record or the completer, and no job is
   in a place and the done record at once.
-- Submission window: SQ_HEAD and a descriptor read in flight never pass
-  SQ_TAIL. The harness writes SQ_TAIL in either direction as the
-  registers allow, and a new value lands in the cycle after the write's
-  access cycle. With the register rule that ignores a read in flight and
-  the fetcher that starts a read in that access cycle, the proof fails at
-  step 4, which shows that the check is not vacuous.
+- Ring windows: SQ_HEAD and a descriptor read in flight never pass
+  SQ_TAIL, and the completion entries that they reserve never pass
+  CQ_HEAD + 256. The harness writes SQ_TAIL and CQ_HEAD in either
+  direction as the registers allow, checked against the engine's
+  pointers of the setup cycle, and a new value lands in the cycle after
+  the write's access cycle. Each of three changes makes the proof fail
+  at step 4: the old SQ_TAIL rule, which ignored a read in flight, with a
+  fetcher that starts a read in the access cycle, that fetcher alone, and
+  a CQ_HEAD rule with the CQ_TAIL window alone.
 - Slot ownership: a job offered to or running on the array never uses a
   slot that a load has begun to write. The slot itself shows LOADING from
   the accepted start on, as ``interface.rst`` requires, while the job
@@ -828,13 +833,12 @@ of a load in which no job holds it. The harness proves:
   completer proof this bounds a killed or failed job at the tail to two
   cycles from its last AXI response to its entry write request.
 
-An OK job is first taken by the completer at step 17, a killed running job
-at step 17, a second retired job at step 15, and a job is offered while
-its slot is LOADING at step 14, so depth 24 covers these with room for
-backpressure. Two jobs held by the sequencer at once are first reached
-at step 24, just past the depth, so interleavings that need them are left
-to simulation. Depth 28 is not run, because it would take several
-minutes against a budget of about four for the whole target.
+An OK job is first taken by the completer at step 18, a killed running job
+at step 18, a second retired job at step 16, a job is offered while its
+slot is LOADING at step 15, two jobs are held by the sequencer at once at
+step 25, and the completion ring is full with a read in flight at step
+9, so depth 28 covers these with room for backpressure. The proof takes
+about 15 s at that depth.
 
 The DMA harness answers AR with free ready and R with beats of a free
 client ID that has a burst outstanding, oldest burst of that ID first,

@@ -395,11 +395,14 @@ module omp_ring_fetch_formal
   end
 
   // ENVIRONMENT
-  ring_ptr_t sq_tail_q;
-  ring_ptr_t cq_head_q;
-  ring_ptr_t sq_head_q;
-  ring_ptr_t sq_commit_q;
-  logic      pointer_write_q;
+  // The registers check a pointer write in its setup cycle, two cycles before the new value
+  // lands, so the harness keeps the engine's pointers of two cycles back.
+  ring_ptr_t       sq_tail_q;
+  ring_ptr_t       cq_head_q;
+  ring_ptr_t [1:0] sq_head_q;
+  ring_ptr_t [1:0] sq_commit_q;
+  ring_ptr_t [1:0] cq_tail_q2;
+  logic            pointer_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,29 +410,29 @@ module omp_ring_fetch_formal
       cq_head_q       <= '0;
       sq_head_q       <= '0;
       sq_commit_q     <= '0;
+      cq_tail_q2      <= '0;
       pointer_write_q <= 1'b0;
     end else begin
       sq_tail_q       <= sq_tail_i;
       cq_head_q       <= cq_head_i;
-      sq_head_q       <= sq_head;
-      sq_commit_q     <= sq_commit;
+      sq_head_q       <= {sq_head_q[0], sq_head};
+      sq_commit_q     <= {sq_commit_q[0], sq_commit};
+      cq_tail_q2      <= {cq_tail_q2[0], cq_tail};
       pointer_write_q <= pointer_write_i;
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      // The host writes SQ_TAIL as the registers allow it, in either direction, and moves
-      // CQ_HEAD forward. A new pointer lands in the cycle after its write's access cycle. The
-      // registers check it in the setup cycle, and sq_commit is the same in the access cycle
-      // because no read starts there.
+      // The host writes SQ_TAIL and CQ_HEAD in either direction as the registers allow. A new
+      // pointer lands in the cycle after its write's access cycle.
       assume (!(pointer_write_i && pointer_write_q));
       assume (sq_tail_i == sq_tail_q || (pointer_write_q
-          && ring_ptr_t'(sq_tail_i - sq_head_q) <= ring_ptr_t'(RingSpan)
-          && ring_ptr_t'(sq_tail_i - sq_commit_q) <= ring_ptr_t'(RingSpan)));
-      assume (cq_head_i == cq_head_q || pointer_write_q);
-      assume (ring_ptr_t'(cq_tail - cq_head_i) <= ring_ptr_t'(RingSpan));
-      assume (ring_ptr_t'(cq_head_i - cq_head_q) <= ring_ptr_t'(cq_tail - cq_head_q));
+          && ring_ptr_t'(sq_tail_i - sq_head_q[1]) <= ring_ptr_t'(RingSpan)
+          && ring_ptr_t'(sq_tail_i - sq_commit_q[1]) <= ring_ptr_t'(RingSpan)));
+      assume (cq_head_i == cq_head_q || (pointer_write_q
+          && ring_ptr_t'(cq_tail_q2[1] - cq_head_i) <= ring_ptr_t'(RingSpan)
+          && ring_ptr_t'(sq_commit_q[1] - cq_head_i) <= ring_ptr_t'(RingSpan)));
       // the sequencer
       assume (!handshake || seq_count_q != 2'd2);
       assume (!done_valid_i || (seq_count_q != '0 && (seq_q[0].freed || seq_q[0].killed)));
@@ -485,6 +488,8 @@ module omp_ring_fetch_formal
       // no descriptor past SQ_TAIL is read
       assert (ring_ptr_t'(sq_tail_i - sq_head) <= ring_ptr_t'(RingSpan));
       assert (ring_ptr_t'(sq_tail_i - sq_commit) <= ring_ptr_t'(RingSpan));
+      // reserved completion entries stay inside the ring
+      assert (ring_ptr_t'(sq_commit - cq_head_i) <= ring_ptr_t'(RingSpan));
       assert (!(take_dead || take_rec) || sq_head != cq_tail_q);
       assert (!take_dead || dead.tag == 32'(cq_tail_q[RingIdxW-1:0])
           || desc_failed_q[cq_tail_q[ReorderW-1:0]]);
@@ -545,6 +550,7 @@ module omp_ring_fetch_formal
       cover (take_rec && rec.killed);
       cover (job_valid && slot_info[job.slot].state == SlotLoading);
       cover (seq_count_q == 2'd2);
+      cover (ring_ptr_t'(sq_head - cq_head_i) == ring_ptr_t'(RingSpan) && fetching);
     end
   end
 

@@ -57,57 +57,51 @@ the block: every fault that the tests inject is reported against the job
 that hit it, and the next job is read within the 2,000-cycle bound. The
 figures below each name the make target that measured them.
 
-This release pipelines the orthogonalizer's broadcasts into its slices
-for 400 MHz at the default build:
+This release fixes two faults in units that had already been laid out,
+and lays both units out again:
 
-- The broadcast row is selected in three registered stages per group of
-  eight slices (row select, the group's fold and lane select, then the OR
-  over the groups and the rounding to rb), so no flop drives more than
-  one group's fold selects or B operand selects.
-- The operand selects, fold and write-back kind leave the sequencer's
-  slot pipe one stage early and are registered once per group, with the
-  pipe's squash. The pilot row, its data and M are registered once per
-  group. The coefficients, c2, the scale and the Q scale shift have one
-  copy per group, written under the same enables. An assertion checks
-  every copy against the shared value, and `a_row_broadcast` checks every
-  group's row against the residual element read two cycles before.
-- The residual is read one cycle earlier than before, so the first search
-  after each renormalization starts one cycle later, and `cycle_target`
-  rose from 11,445 to 11,461 cycles a job.
-- `make synth` on this RTL has no failing register-to-register path at
-  WC (+667.1 ps, against -1,898.4 ps before the group copies).
+- An SQ_TAIL write equal to SQ_HEAD was accepted while the descriptor
+  read of entry SQ_HEAD was in flight, so SQ_HEAD passed SQ_TAIL and the
+  engine read stale descriptors. Such a write now gets PSLVERR, and so
+  does a CQ_HEAD write that would give back completion entries that the
+  consumed jobs have reserved. Both are checked in the setup cycle, and
+  no descriptor read is issued in the access cycle of either write
+  (`doc/interface.rst`). `tail_behind_read` (`make test`, build 1) sweeps
+  the write cycle by cycle over the start and the end of the read. The
+  ring fetch proof's host now writes SQ_TAIL in either direction, and the
+  proof checks that no read passes SQ_TAIL.
+- A kill while the job's pivot op waited in the LS unit's input register
+  completed the job before the pivot result came back, and the next job
+  took that result as its own (`a_pivot_expected`). The drain now also
+  waits for a pivot result still owed, and the kill is acknowledged once
+  the drain's 32 cycles are over, so that a kill of an earlier job in
+  back substitution is not held up by it. `kill_in_pivot` (`make test`,
+  build 1) sweeps an ABORT and the watchdog limit cycle by cycle over a
+  small job's pivot tests, alone and behind a long back substitution.
+- `omp_job_mgr` and `omp_seq` pass `make pnr` on this RTL (see Layout).
+- The interface note now says when a job's read is issued, and closes
+  nine other gaps that a reader could not settle from it.
 
-Every directed test now runs in `make test`, on one build and one seed
-each, under the job rules' AXI port monitor: the 17 host-rule and 23
-job-rule tests, the resets and aborts inside a renormalization sweep, the
-lane-square and renormalization cases, and the five probes of earlier
-known issues. That includes the tests that found the previous release's
-five faults (a dropped ABORT at the end of a load, a late clear of
-STATUS.LOAD_BUSY, IRQ_STATUS.ERROR set twice, a scrubber step 7 cycles
-late, and a kill in the cycle of a job's hand-off to back substitution).
-`broadcast_row`, `qshift_reach`, `kill_across_handoff` and
-`reset_across_handoff` are new.
-
-The Q scale shift assertions allowed 1 to 22. `doc/numerics.rst` now
-bounds the shift by 23 from the saturation of xi, and `qshift_reach`
-reaches 23 with columns of norm 10 to 14.2, which the interface names as
-a host error. The assertions allow 1 to 23, which changes no logic, and
-the job completes with the model's result.
+Every directed test runs in `make test`, on one build and one seed each,
+under the job rules' AXI port monitor, including the tests that found the
+faults of the last two releases.
 
 Release 1.0 still waits on its physical view and on two checks of this
 RTL:
 
-- `make pnr` has not routed the orthogonalizer at LANES=32 on this RTL,
-  the argmax tree at the default build (stopped by hand in detailed
-  routing, so not one of its two attempts), `omp_ls` without its binary32
-  units, the store's load writer or the rest of the store.
-- `make fuzz-seeds` last ran on the RTL before the previous release's five
-  fixes, and `.ci/run` has not been timed on two cores with the tests that
-  joined `make test`.
+- `make pnr` has not routed the orthogonalizer at LANES=32 on the RTL
+  with the pipelined broadcast row, the argmax tree at the default build
+  (stopped by hand in detailed routing, so not one of its two attempts),
+  `omp_ls` without its binary32 units, the store's load writer or the
+  rest of the store.
+- `make fuzz-seeds` last ran on the RTL before the broadcast change and
+  the fixes of the last two releases.
 
+`make synth` last ran on the RTL before this release's two fixes, which
+change only the job manager and the sequencer, both laid out again here.
 `make netlist-sim` has passed both its checks, reset from X and the smoke
-job, on the 32-lane netlist of the whole top of the previous release's
-RTL. These items, and every other open item, are in the known issues with
+job, on the 32-lane netlist of the whole top of the RTL before the
+broadcast change. These items, and every other open item, are in the known issues with
 their reasons.
 
 ## Documents
@@ -272,7 +266,7 @@ requirements' figures.
 | line coverage of `rtl/`, default build | 98.7 % (3,436 of 3,481) | at least 90 % | `make coverage` |
 | branch coverage of `rtl/`, default build | 97.3 % (1,416 of 1,455) | at least 90 % | `make coverage` |
 | cover bins of `dv/tb/omp_tb_cover.sv` | 90 of 90 hit | every bin | `make coverage` |
-| SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 24, DMA read side to depth 14) | every proof passes | `make formal` |
+| SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 28, DMA read side to depth 14) | every proof passes | `make formal` |
 | mutants | 40 rows: 33 killed, 5 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
 | random fault test and random test, 32 seeds each on every build | 384 runs on the RTL before the previous release's five fixes and the broadcast change, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
 
@@ -428,8 +422,8 @@ structure, or in pieces:
 | `omp_lane` | 0 | 13,251 | 1,525.1 um^2 | 0 | 40.2 % | +383.8 ps | at least +9.1 ps | 0 | `make -C syn pnr UNIT=omp_lane BUILD=0` |
 | `omp_adder_tree` | 1 | 17,486 | 2,235.1 um^2 | 0 | 44.9 % | +1,141.2 ps | at least +7.4 ps | 0 | `make -C syn pnr UNIT=omp_adder_tree BUILD=1` |
 | `omp_argmax_tree` | 1 | 10,085 | 1,119.0 um^2 | 0 | 44.2 % | +1,033.3 ps | +12.8 ps | 0 | `make -C syn pnr UNIT=omp_argmax_tree BUILD=1` |
-| `omp_job_mgr` | 0 | 34,213 | 4,319.0 um^2 | 0 | 43.3 % | +254.7 ps | at least +7.7 ps | 0 | `make -C syn pnr UNIT=omp_job_mgr BUILD=0` |
-| `omp_seq` | 0 | 27,927 | 3,461.2 um^2 | 0 | 42.3 % | +404.0 ps | at least +0.0 ps | 0 | `make -C syn pnr UNIT=omp_seq BUILD=0` |
+| `omp_job_mgr` | 0 | 34,790 | 4,394.5 um^2 | 0 | 43.2 % | +272.1 ps | at least +6.9 ps | 0 | `make -C syn pnr UNIT=omp_job_mgr BUILD=0` |
+| `omp_seq` | 0 | 27,929 | 3,459.7 um^2 | 0 | 42.2 % | +386.3 ps | at least +0.0 ps | 0 | `make -C syn pnr UNIT=omp_seq BUILD=0` |
 | `omp_orth_slice` | 0 | 7,819 | 848.3 um^2 | 0 | 41.2 % | +543.2 ps | +33.6 ps | 0 | `make -C syn pnr UNIT=omp_orth_slice BUILD=0` |
 | `omp_orth_slice` | 1 | 13,314 | 1,492.6 um^2 | 0 | 40.7 % | +295.3 ps | +31.0 ps | 0 | `make -C syn pnr UNIT=omp_orth_slice BUILD=1` |
 | `omp_fp32_from_int` | 0 | 2,318 | 256.9 um^2 | 0 | 41.3 % | +363.5 ps | at least +12.2 ps | 0 | `make -C syn pnr UNIT=omp_fp32_from_int BUILD=0` |
@@ -447,16 +441,14 @@ both corners. Where a unit's worst hold path lies at WC, its BC hold slack
 is only known to be at least that figure. Figures after placement come
 from runs through detailed placement only, with ideal clocks. The job
 manager, the sequencer, the slice at builds 0 and 1 and the reciprocal
-square root took 73, 107, 31, 63 and 10 minutes of flow steps, in at most
-11.3 GB, 9.7 GB, 4.2 GB, 6.1 GB and 4.9 GB. The slice at build 1 ran
+square root took 36, 30, 31, 63 and 10 minutes of flow steps, in at most
+11.4 GB, 9.2 GB, 4.2 GB, 6.1 GB and 4.9 GB. The slice at build 1 ran
 with 7 threads, the others with 6.
 
-- The job manager was laid out on the RTL before the register file's
-  change for refused loads and before the fixes of the load end and the
-  error log's ERROR set (`omp_regs`, `omp_errlog`). The sequencer was laid
-  out on the RTL before the fix of a kill in the hand-off cycle (one line
-  of `omp_seq_fsm`). The slang cleanup since then changes no logic in
-  either (eqy at builds 0 and 1).
+- The job manager and the sequencer were laid out on this release's
+  RTL, each with the machine to itself apart from small simulations of
+  other work. No ECO was needed, and no ECO or metal-change script is
+  kept.
 - The slice's build-0 row comes from a run with the full metal stack,
   before `syn/units/omp_orth_slice.mk` kept the slice on M2 to M5 for its
   use as a macro. Its build-1 row is the run that the orthogonalizer's
@@ -502,9 +494,9 @@ with 7 threads, the others with 6.
 - The hold figure of `omp_ls` without its binary32 units after placement,
   +0.0 ps, is on a wire from `op_i` straight to a converter pin. The
   sequencer's +0.0 ps hold path is likewise a wire from one port to
-  another (`orth_stat_i` to `pilot_ecc_o`, at WC), whose two port delays
+  another (`orth_stat_i` to `qstore_ecc_o`, at WC), whose two port delays
   share one reference. Its worst register-to-register hold path at BC has
-  +24.2 ps.
+  +26.2 ps.
 
 ## Netlist simulation
 
@@ -589,14 +581,14 @@ take most of the time.
 - The LS unit is laid out in four pieces, so the paths between them (the FMA operands, the op into the converters, the pivot compare into the square root, and every result, valid and ready coming back) are timed only against the split of the period in `syn/constraint.sdc`, never whole. The wiring between the pieces and the skew between their clock trees are assumed, and the pieces together have 723 cells (1.3 %) more than the whole unit. At the default build, `omp_ls` without its binary32 units has 49,347 cells and the R store's 9 macros, so the R store's macros are laid out at no build.
 - The dictionary store is laid out in three pieces (a bank, the load writer, and the rest), so the paths between them (bank address, controls, write and read data, and every pin of the load writer) are timed only against the split of the period in `syn/constraint.sdc`, never whole. The 500 ps route between a bank and the store's middle channel is assumed, not measured. The whole store (81,804 cells after placement besides 94,428 tap and end cells) is not laid out: from the job manager's and the slice's runs, its routing would take about 24 GB and over four hours.
 - The orthogonalizer's slice model (the flow's abstract) holds setup and hold at the slice's inputs, clock to output and the `row_fold_i` to `row_o` arcs, but not the slice's own register-to-register paths, which only the slice's run checks, and no arc on `rst_ni`, so the reset into the slices is not timed in the orthogonalizer's run. Laid out alone, the orthogonalizer has every per-lane bus as a port (8,839 pins), so its congestion overstates the whole block's.
-- The job manager and the sequencer were laid out on the RTL before this release's fixes in `omp_regs`, `omp_errlog` and `omp_seq_fsm` (see Layout), and the slice's build-0 row comes from a run with the full metal stack, before its macro settings. None of these has been rerun.
+- The slice's build-0 layout row comes from a run with the full metal stack, before its macro settings, and has not been rerun.
 - `make netlist-sim` simulates only the 32-lane build, and its smoke run is one job, compares no Q columns and runs no bank monitor, because a netlist keeps no hierarchical names.
 - `make fuzz-seeds` last ran on the RTL before the previous release's five fixes and this release's broadcast change. It was not rerun, because the machine went to `make synth` and the CI run of this release.
 - With the scrubber running, the random fault test bounds CNT_ECC_CORRECTED only for a single-bit dictionary fault, because a scrubber read counts through its write-back and the bank ports do not tell scrubber reads from job reads. CNT_ECC_FATAL is checked exactly. The probe `scrub_count_beside_jobs` (`make test`, build 1) checks the count exactly for one single-bit fault read by a job and by the scrubber in either order, and passes on build 1.
 - The dictionary store's per-bank scrub read mask repeats a rule of the scrubber: the full mask is taken when the scrubbed slot stops being valid while its read is in flight, because the scrubber then clears its floor and its reported banks. If the scrubber changes that rule, the assertion `a_bank_ctrl_matches_shared` fails until the store follows.
 - Verilator 5.052 never counts an arm of an if inside a function that ends in a return (seen on a small case), so lines and branches of that kind, mostly saturation in rounding functions, show as missed in `make coverage` even where they run. They are left in the figures, not excluded.
 - The completer's waits on the result request, the entry request and the entry beat were removed on the strength of the `dma_wr` proof, which closes only for requests of up to 8 beats (at 33 beats, the longest result write, the induction had not finished after six minutes). Longer result writes and the 64-beat burst split are checked by the write side's assertions in simulation only. The probe `result_write_splits` (`make test`, build 4) splits K_MAX-atom results at every beat position across a 4 KiB boundary, and at 64 beats on build 4, under AW, W and B backpressure, and passes on builds 1 and 4.
-- `make formal` proves the ring fetch only to 24 cycles and the DMA read side only to 14 (the depths and why are in `doc/microarchitecture.rst`). Interleavings with two accepted jobs in the ring fetch, a full load buffer and loads of more than two bursts are checked in simulation only, and the load buffer's data is not proved because the proof treats its RAM macro as a black box. The cover steps that set the depths come from cover runs outside `make formal` and are not rechecked when the RTL changes. The probe `load_stream_trickle` (`make test`, build 1) runs a 74-burst load at the target memory latency beside doorbells of one or two jobs, then uses every atom of the new slot, and passes on build 1.
+- `make formal` proves the ring fetch only to 28 cycles and the DMA read side only to 14 (the depths and why are in `doc/microarchitecture.rst`). Two jobs held by the sequencer at once are first reached at step 25, so few of their interleavings are proved. A full load buffer and loads of more than two bursts are checked in simulation only, and the load buffer's data is not proved because the proof treats its RAM macro as a black box. The cover steps that set the depths come from cover runs outside `make formal` and are not rechecked when the RTL changes. The probe `load_stream_trickle` (`make test`, build 1) runs a 74-burst load at the target memory latency beside doorbells of one or two jobs, then uses every atom of the new slot, and passes on build 1.
 - M04 is shown unobservable only to 24 cycles, by the ring fetch proof, and beyond that rests on the assertion `a_done_after_pilots_freed` in simulation. M10 is waived as equivalent by reasoning only (`dv/mutants/waivers.tsv`). M03, M15, M18 and M31 are proved equivalent by eqy (`dv/mutants/proofs.tsv`).
 - The slot-ownership property is proved in the form the specification allows: no job offered or running uses a slot that a load has begun to write. A slot that a job uses still moves to LOADING at a load start, as `doc/interface.rst` requires.
 - read_slang ties an undriven variable to x, so the `check -assert` of `make elab` cannot report one. Verilator's UNDRIVEN lint in `make lint` does.

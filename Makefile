@@ -23,6 +23,7 @@ LANES32_TESTS += load_refusal_timing slot_registers_not_valid
 LANES32_TESTS += qshift_reach
 LANES32_TESTS += broadcast_row
 LANES32_TESTS += kill_across_handoff reset_across_handoff
+LANES32_TESTS += kill_in_pivot
 # A run named <test>-seed<N> repeats a test of its build on seed N.
 SEED_RUNS := random-seed2
 # The random fault test runs on two fixed seeds.
@@ -93,13 +94,13 @@ ALL_RUNS := $(foreach t,$(FULL_TESTS) $(SEED_RUNS),run-$(DEFAULT_BUILD)-$(t)) \
 # start late. The order follows the wall times that each run leaves in <test>.time, with the
 # default build's runs at one and a half times their time on a plain build, for coverage.
 # Runs not named here follow in their own order.
-LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b_target run-4-result_write_splits-seed3 \
-	run-0-load_abort_drain run-1-load_stream_trickle-seed2 run-0-shapes run-5-random run-0-watchdog_b2b \
-	run-1-end_races run-2-random run-0-fill_beside_jobs run-1-slow_completion_watchdog-seed2 \
-	run-1-fuzz-seed4 run-3-random run-1-capacity run-0-ring_wrap run-0-fuzz-seed1 run-0-doorbell \
-	run-0-fuzz-seed2 run-0-back_to_back run-1-renorm_edges run-0-support run-1-dead_entries \
-	run-1-errlog_lost_saturation run-0-axi_error_matrix run-0-abort_during_load run-0-random \
-	run-1-lane_square run-0-scrub_extent run-0-random-seed2
+LONG_RUNS := run-0-cycle_target run-0-watchdog_b2b_target run-1-kill_in_pivot \
+	run-4-result_write_splits-seed3 run-0-load_abort_drain run-1-load_stream_trickle-seed2 \
+	run-0-shapes run-5-random run-0-watchdog_b2b run-1-end_races run-2-random run-0-fill_beside_jobs \
+	run-1-slow_completion_watchdog-seed2 run-1-fuzz-seed4 run-3-random run-1-capacity run-0-ring_wrap \
+	run-0-fuzz-seed1 run-0-doorbell run-0-fuzz-seed2 run-0-back_to_back run-1-renorm_edges \
+	run-0-support run-1-dead_entries run-1-errlog_lost_saturation run-0-axi_error_matrix \
+	run-0-abort_during_load run-0-random run-1-lane_square run-0-scrub_extent run-0-random-seed2
 TEST_RUNS := $(foreach r,$(LONG_RUNS),$(filter $(r),$(ALL_RUNS))) $(filter-out $(LONG_RUNS),$(ALL_RUNS))
 UNIT_DIRS := $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))
 
@@ -394,6 +395,20 @@ fuzz-seeds-summary:
 	    "$$failed failed$${list:+ ($${list# })}"; \
 	  [ $$failed = 0 ] || status=1; \
 	done; exit $$status
+
+# KILLS DURING A PIVOT TEST, FULL SWEEPS (outside CI for its run time)
+# kill_in_pivot sweeps its part behind a long back substitution one cycle at a time over the
+# whole of the victim's run, on the optimized plain testbench of the 32-lane build. A round
+# there costs a 32-atom job, so the run takes about half an hour.
+.PHONY: kill-in-pivot-full
+
+kill-in-pivot-full: $(FUZZ_DIR)/build1/Vomp_tb_top
+	@log=$(FUZZ_DIR)/build1/kill_in_pivot_full.log; start=$$(date +%s); \
+	  $(FUZZ_DIR)/build1/Vomp_tb_top +TEST=kill_in_pivot +PIVOT_FULL +SEED=$(SEED) \
+	    +verilator+seed+$(SEED) +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+	  grep -E '^part [12], (abort|limit) sweep|^[0-9]+ passed, [0-9]+ failed$$' $$log; \
+	  echo "kill-in-pivot-full: exit $$rc after $$(( $$(date +%s) - start )) s, log $$log"; \
+	  exit $$rc
 
 # NUMERICS STUDY, SYNTHESIS AND MUTANTS (outside CI)
 study:

@@ -20,6 +20,7 @@ module omp_axi_mem
   int unsigned latency_min = 2;
   int unsigned latency_max = 8;
   int unsigned withhold_percent = 0;  // AR, AW and W ready low on this share of cycles
+  int unsigned b_latency_min = 1;
   int unsigned b_latency_max = 6;
   bit          interleave = 1'b1;  // mix beats of different IDs
   bit          hold_ready = 1'b0;  // every ready low
@@ -562,7 +563,7 @@ module omp_axi_mem
           write_resp_t response;
           response.id   = writes[0].id;
           response.resp = writes[0].resp;
-          response.due  = cycle + longint'(rand_range(1, b_latency_max)) + writes[0].extra;
+          response.due  = cycle + longint'(rand_range(b_latency_min, b_latency_max)) + writes[0].extra;
           response.addr = writes[0].addr;
           responses.push_back(response);
           void'(writes.pop_front());

@@ -134,6 +134,7 @@ module omp_tb_top
     `include "omp_tb_hostrules.svh"
     `include "omp_tb_jobrules.svh"
     `include "omp_tb_bcastreview.svh"
+    `include "omp_tb_pivotkill.svh"
 `endif
   endclass
 
@@ -263,6 +264,7 @@ module omp_tb_top
       "broadcast_row": env.test_broadcast_row();
       "kill_across_handoff": env.test_kill_across_handoff();
       "reset_across_handoff": env.test_reset_across_handoff();
+      "kill_in_pivot": env.test_kill_in_pivot();
       // host rules: registers, loads, error log, interrupt, scrubber
       "reg_decode": env.test_reg_decode();
       "reg_pointers": env.test_reg_pointers();

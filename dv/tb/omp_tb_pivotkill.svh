@@ -14,7 +14,7 @@ localparam int unsigned PivotKillMargin = 50;
 localparam int unsigned PivotSettle = 16;
 // Part 2's default abort window around E's result write
 localparam int unsigned PivotServedBefore = 16;
-localparam int unsigned PivotServedAfter = 47;
+localparam int unsigned PivotServedAfter = 15;
 // The lowest limit written after E's result write. It must lie at or below A's count at
 // that write, so that lower limits would all expire in the same cycle.
 localparam int unsigned PivotLowestLimit = 32;

@@ -399,7 +399,7 @@ fuzz-seeds-summary:
 # KILLS DURING A PIVOT TEST, FULL SWEEPS (outside CI for its run time)
 # kill_in_pivot sweeps its part behind a long back substitution one cycle at a time over the
 # whole of the victim's run, on the optimized plain testbench of the 32-lane build. A round
-# there costs a 32-atom job, so the run takes about half an hour.
+# there costs a 32-atom job, so the run takes about 40 minutes.
 .PHONY: kill-in-pivot-full
 
 kill-in-pivot-full: $(FUZZ_DIR)/build1/Vomp_tb_top

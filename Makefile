@@ -33,10 +33,11 @@ JOBS ?= 8
 RUN_TIMEOUT ?= 1200
 # The default build runs the long tests, so it gets the optimizer and most compile jobs. The
 # 64-atom build gets the optimizer too, because its long result writes ran five times slower
-# without it. The other builds run short tests, where a cheap compile wins.
+# without it, and so does the 32-lane build, whose rule tests and sweeps ran about six times
+# slower without it. The other builds run short tests, where a cheap compile wins.
 TB_OPT ?= -O1
 TB_OPT_SHORT ?= -O0
-OPT_BUILDS := $(DEFAULT_BUILD) 4
+OPT_BUILDS := $(DEFAULT_BUILD) 1 4
 SHORT_COMPILE_JOBS ?= 2
 
 RTL_F ?= rtl/omp.f

@@ -623,3 +623,73 @@ row   failing case                                    severity  fix             
       before this change, which adds 16 cycles a job            the README's known issues.
       (row 12).
 ====  ==============================================  ========  ==========================================  ==========================================
+
+Review of the ring pointer and kill drain fixes
+-----------------------------------------------
+
+Two faults were fixed in units that had been laid out. An SQ_TAIL write
+equal to SQ_HEAD is now refused while the descriptor read of entry
+SQ_HEAD is in flight, a CQ_HEAD write is checked against the completion
+entries that the consumed jobs and a read in flight reserve, and no
+descriptor read starts in the access cycle of either write. A kill's
+drain now waits for a pivot result still owed to the killed job, and the
+kill is acknowledged once the drain's 32 cycles are over. This review was
+made apart from the writing of both fixes, from ``interface.rst``,
+``microarchitecture.rst`` and the RTL, after the first sequencer commit
+and again after the second.
+
+We worked these cases through cycle by cycle and ran each on build 1
+with throwaway testbench code outside the repository: an SQ_TAIL write
+back to SQ_HEAD in the setup cycle of a read start, across the end of
+one read and the start of the next, after CTRL.ENABLE clears and after
+an ABORT of the entry being read; CQ_HEAD written 256 behind a read in
+flight; 800 rounds of random SQ_TAIL and CQ_HEAD rewinds, ENABLE toggles
+and APB gaps with AR ready withheld a quarter of cycles; a checker built
+from the APB and AXI traffic alone over 49 runs (6,876 descriptor reads
+and 6,818 completion writes); a kill in every sequencer state (462
+rounds, 103 of them with a pivot result owed); a reset inside a drain
+with a pivot owed; and the longest drain behind a 32-column solve. Every
+job read was issued exactly 4 cycles before its ARVALID rose while the
+AR channel was idle (5,662 descriptor and 4,284 pilot reads), and up to
+9 cycles with another request held on AR. The runs found no fault in the
+RTL as it stands. Row 5 was a fault of the first sequencer commit, which
+the second fixed before this review ended.
+
+====  ==============================================  ========  ==========================================  ==========================================
+row   failing case                                    severity  fix                                         covering test or run
+====  ==============================================  ========  ==========================================  ==========================================
+1     The ring fetch proof checked an SQ_TAIL write   minor     The harness takes SQ_HEAD, sq_commit and    ``make formal`` (ring_fetch). Without the
+      against SQ_HEAD and sq_commit of the access               CQ_TAIL from the setup cycle, two cycles    gate the proof fails at step 4.
+      cycle, where no read starts, so with                      before the new pointer lands, as the        ``a_no_start_on_pointer_write`` and
+      ``!pointer_write_i`` removed from                         registers do.                               ``tail_behind_read`` fail without it in
+      ``start_fetch`` it still passed.                                                                      simulation.
+2     The proof moved CQ_HEAD only forward and        minor     The harness writes CQ_HEAD in either        ``make formal`` (ring_fetch): a CQ_HEAD
+      bounded no reserved completion entries, so a              direction as the registers allow and        rule with the CQ_TAIL window alone fails
+      CQ_HEAD rule with the CQ_TAIL window alone                asserts ``(sq_commit - CQ_HEAD) mod 512 <=  at step 4. ``a_reserved_window`` and the
+      passed it.                                                256``.                                      CQ_HEAD case of ``tail_behind_read``.
+3     With the new host the covers are first          minor     Depth 28 (about 15 s), and the steps in     A cover run outside ``make formal``
+      reached one step later, so two jobs held by               ``microarchitecture.rst``.                  (smtbmc, yices, depth 30): steps 9, 15,
+      the sequencer (step 25) fell outside depth                                                            16, 18, 18 and 25.
+      24.
+4     A kill of a job whose pivot op waits in the     serious   The drain also waits until no pivot result  ``kill_in_pivot`` (``make test``, build
+      output register of ``omp_seq_ls`` or in the               is owed (``pivot_owed``).                   1), ``a_pivot_expected`` and the drain
+      LS unit ends its drain after 32 cycles, and                                                           assertions. An abort swept over 70 cycles
+      the next job takes the pivot result as its                                                            from a job's norm step with the next job
+      own.                                                                                                  prefetched failed before the fix and
+                                                                                                            passes.
+5     A drain waiting for a pivot held behind an      serious   The kill is acknowledged once the 32        Not in ``make test``. Aborts of the
+      earlier job's solve keeps the job manager's               cycles are over, also while a pivot is      killed job and then of the solving job on
+      one kill open, so an abort of the solving                 owed, and the job completes when the        build 1: the next job read came 1,205
+      job waits for the end of the solve it should              result is back.                             cycles after the second abort with the
+      stop: 1,264 cycles at K_MAX 32 and 4,525 at                                                           first commit and 53 after the second.
+      K_MAX 64, past the 2,000-cycle bound.
+6     The note gave the longest drain as 1,300        minor     ``microarchitecture.rst`` gives the K_MAX   ``omp_ls_backsub`` alone: 1,261 cycles
+      cycles, which holds at K_MAX 32 only.                     64 figure (about 4,560 cycles), which       from start to done at 32 columns and
+                                                                moves no job read.                          4,525 at 64.
+7     On the 64-atom build an abort of the job        minor     Open, listed in the README's known issues.  The same aborts on build 1 (next read
+      behind a 64-atom solve gives the next job                 Neither fix causes it.                      1,207 cycles after the abort).
+      read about 4,530 cycles after the abort write,
+      because both places are held until the solve
+      ends, and the interface leaves "when such a
+      read is due" undefined.
+====  ==============================================  ========  ==========================================  ==========================================

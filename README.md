@@ -136,7 +136,7 @@ check against it.
 | target | reads | runs |
 |---|---|---|
 | `make lint` | `rtl/omp.f` through `dv/lint/omp_lint_top.sv`, `dv/lint/waivers.vlt`, `dv/lint/slang.f` | Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on each of the six builds, so any warning fails |
-| `make test` | `rtl/omp.f`, `dv/tb`, `dv/model`, `dv/unit`, `dv/tests/cases`, `dv/known_failures.txt` | one testbench per build, 143 top-level runs, and the unit testbenches (correlation array on builds 0 to 2, LS unit on builds 0, 3 and 4, and the binary32 units) |
+| `make test` | `rtl/omp.f`, `dv/tb`, `dv/model`, `dv/unit`, `dv/tests/cases`, `dv/known_failures.txt` | one testbench per build, 145 top-level runs, and the unit testbenches (correlation array on builds 0 to 2, LS unit on builds 0, 3 and 4, and the binary32 units) |
 | `make coverage` | the coverage data that the default build's runs of `make test` leave beside their logs, `dv/coverage/exclusions.txt` | a merge and the report, after running any default-build run that is missing or older than its testbench |
 | `make elab` | `rtl/omp.f`, `dv/lint/omp_lint_top.sv` for builds 1 to 5, `syn/models/fake*.v` | Yosys `read_slang` of each build, flattened, then `check -assert` and a latch count, two builds at a time |
 | `make formal` | `dv/formal/*.sby` | the five SymbiYosys proofs, two at a time, 600 s each at most |
@@ -147,16 +147,16 @@ check against it.
   and random on the other five builds, and on the 32-lane build
   `capacity`, one random fault seed, the host-rule tests (17, registers,
   loads, the error log, the interrupt and the scrubber), the job-rule
-  tests (23, jobs, rings, DMA and AXI), the sweep, lane-square,
-  renormalization, Q scale shift and hand-off tests, and the probes
-  `load_stream_trickle`, `slow_completion_watchdog`,
-  `scrub_count_beside_jobs` and `full_scale_search` (60 runs). Each probe
+  tests (24, jobs, rings, DMA and AXI), the sweep, lane-square,
+  renormalization, Q scale shift, hand-off and pivot-kill tests, and the
+  probes `load_stream_trickle`, `slow_completion_watchdog`,
+  `scrub_count_beside_jobs` and `full_scale_search` (62 runs). Each probe
   runs on the one of seeds 1 to 3 that kept its case in the fewest
   cycles: seed 2 for the four on the 32-lane build and seed 3 for
   `result_write_splits`. The probe
   `result_write_splits` runs on the 64-atom build (build 4), because only
-  its results reach the 64-beat burst split, and that build is compiled
-  with the optimizer. Every test checks each job against the model bit for
+  its results reach the 64-beat burst split. The default, 32-lane and
+  64-atom builds are compiled with the optimizer. Every test checks each job against the model bit for
   bit, including its Q columns and the orthonormality bound, a bank
   monitor fails any read of a dictionary word that no load has written
   since reset, and the job rules' AXI port monitor checks the manager
@@ -235,6 +235,11 @@ Outside CI:
   `make job-rules-monitored` reruns `random`, `backpressure`,
   `axi_error_matrix` and `fuzz` on the 32-lane build. `make run-<build>-<test>`
   runs one test of `make test`.
+- `make kill-in-pivot-full` runs `kill_in_pivot` with its sweep behind a
+  long back substitution over the whole of the killed job's run, where
+  `make test` sweeps only 32 cycles around the earlier job's result write
+  (about 40 minutes, on the plain optimized 32-lane testbench of
+  `make fuzz-seeds`).
 - The flow runs from `FLOW_HOME` (`/opt/orfs/flow` unless set), with
   OpenROAD, OpenSTA (`sta`), Yosys and Icarus on PATH.
 - The case files of `dv/tests/cases/fp32` and `dv/tests/cases/ls` are
@@ -268,7 +273,7 @@ requirements' figures.
 | cover bins of `dv/tb/omp_tb_cover.sv` | 90 of 90 hit | every bin | `make coverage` |
 | SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 28, DMA read side to depth 14) | every proof passes | `make formal` |
 | mutants | 40 rows: 33 killed, 5 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
-| random fault test and random test, 32 seeds each on every build | 384 runs on the RTL before the previous release's five fixes and the broadcast change, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
+| random fault test and random test, 32 seeds each on every build | 384 runs on the RTL before the broadcast change and the fixes of the last two releases, 13,973 jobs checked, 0 failed, longest run 173 s (build 4) against the 1,200 s limit | 32 seeds on every build | `make fuzz-seeds` |
 
 The RTL matched the reference model bit for bit (support, stop reason,
 counts, energy, every coefficient and every Q column) in every job that
@@ -583,7 +588,7 @@ take most of the time.
 - The orthogonalizer's slice model (the flow's abstract) holds setup and hold at the slice's inputs, clock to output and the `row_fold_i` to `row_o` arcs, but not the slice's own register-to-register paths, which only the slice's run checks, and no arc on `rst_ni`, so the reset into the slices is not timed in the orthogonalizer's run. Laid out alone, the orthogonalizer has every per-lane bus as a port (8,839 pins), so its congestion overstates the whole block's.
 - The slice's build-0 layout row comes from a run with the full metal stack, before its macro settings, and has not been rerun.
 - `make netlist-sim` simulates only the 32-lane build, and its smoke run is one job, compares no Q columns and runs no bank monitor, because a netlist keeps no hierarchical names.
-- `make fuzz-seeds` last ran on the RTL before the previous release's five fixes and this release's broadcast change. It was not rerun, because the machine went to `make synth` and the CI run of this release.
+- `make fuzz-seeds` last ran on the RTL before the broadcast change and the fixes of the last two releases. It was not rerun in this release, because the machine went to the two layouts and the two-core CI timing.
 - With the scrubber running, the random fault test bounds CNT_ECC_CORRECTED only for a single-bit dictionary fault, because a scrubber read counts through its write-back and the bank ports do not tell scrubber reads from job reads. CNT_ECC_FATAL is checked exactly. The probe `scrub_count_beside_jobs` (`make test`, build 1) checks the count exactly for one single-bit fault read by a job and by the scrubber in either order, and passes on build 1.
 - The dictionary store's per-bank scrub read mask repeats a rule of the scrubber: the full mask is taken when the scrubbed slot stops being valid while its read is in flight, because the scrubber then clears its floor and its reported banks. If the scrubber changes that rule, the assertion `a_bank_ctrl_matches_shared` fails until the store follows.
 - Verilator 5.052 never counts an arm of an if inside a function that ends in a return (seen on a small case), so lines and branches of that kind, mostly saturation in rounding functions, show as missed in `make coverage` even where they run. They are left in the figures, not excluded.
@@ -600,9 +605,15 @@ take most of the time.
 - The group copies of the slice inputs and the broadcast row stages are timed only before placement (`make synth`). The copies' sources each drive 17 flops (16 groups and the shared register) across the orthogonalizer, which placement has not been shown to close at the default build.
 - The per-lane orthogonalizer slices changed the architecture without a review independent of their writing, and `doc/design_review.rst` lists the cases worked through for them. The pipelined broadcast row and the group copies had a review of the plan independent of their writing, which found no fault in the design (`doc/design_review.rst`). It could not observe from the ports whether a job's first pilot write can come within three cycles of the previous job's squash while that job's rows are still in the row stages.
 - The cycle figure of `cycle_target` (`make test`) moved from 11,394 to 11,397 cycles a job with earlier RTL changes, before the lane square added 48, and those three cycles have not been traced to a change.
-- `omp_ring_fetch.sv` (707 lines), `omp_seq_fsm.sv` (635), `omp_dma_rd.sv` (613) and `omp_pkg.sv` (605) pass 600 lines in all, each with under 600 lines that are not blank or comment (590, 564, 503 and 492).
+- `omp_ring_fetch.sv` (711 lines), `omp_seq_fsm.sv` (667), `omp_dma_rd.sv` (613) and `omp_pkg.sv` (615) pass 600 lines in all, each with under 600 lines that are not blank or comment (594, 589, 503 and 497).
 - The slang cleanup of this release is proved equivalent by eqy for every changed module at builds 0 and 1, except `omp_dict_store` (one line, the fill mask), whose build-0 proof did not finish in 15 minutes and which is proved at build 1 only.
 - The LS unit's own testbench drives Q scale shifts of at most 18 (its committed pivot vectors), so shifts of 19 to 23 are checked only at the top level, by `wide_column` and `qshift_reach` (23), both in `make test` on build 1.
 - `.ci/run` has not been timed on two cores with the 56 runs that joined `make test` in this release. It ran once on six cores beside the last part of `make synth` (see CI time). The two-core figure of 59 minutes is from an earlier tree. From the run times of the six-core run we expect about 80 minutes on two cores, against the 100 minutes that CI must stay under on two cores, but that is an estimate, not a measurement.
+- `kill_in_pivot` (`make test`, build 1) catches the stale pivot result only through the assertion `a_pivot_expected`, because with assertions off the result was dropped and every job still matched the model. Its part behind a long back substitution sweeps only the 32 cycles around the earlier job's result write in `make test`, where the fault did not show on the RTL before the fix. That part failed before the fix only in its full sweep (`make kill-in-pivot-full`), which passed (2,053,170 checks) on the first of the two sequencer commits and was not rerun on the second, which acknowledges a drained kill before an owed pivot result is back.
+- No test in `make test` kills the job in back substitution while a later killed job's drain waits for a pivot result held behind that solve. The reviewer's runs on build 1 (outside the repository) showed the next job read 53 cycles after the second abort on this RTL, against 1,205 cycles with the first sequencer commit alone (`doc/design_review.rst`).
+- On the 64-atom build an abort of the job behind a 64-atom back substitution gives the next job read about 4,530 cycles after the abort write, on this RTL and before it, because both prefetch places are held until the solve ends. `doc/interface.rst` exempts this case only through "when such a read is due", which it does not define. A kill's drain there can last about 4,560 cycles, which moves no job read.
+- `tail_behind_read` takes the cycle of the held entry's read start from the doorbell-to-AR delay measured in its first round, so the points where the write is accepted, before that read starts, rest on that measurement.
+- No mutant row was drawn on the lines of this release's two fixes, so the mutant table does not measure how well the new tests find faults there.
+- `make synth` was not rerun on this release's RTL. The two fixes change only the job manager and the sequencer, whose layouts on this RTL pass.
 - The specification leaves two counts open, which the tests therefore do not check: CNT_ECC_CORRECTED for a row with two corrected words, or a scrubber write-back of several words, and whether the address of a SCRUBBER log entry for slot 1 includes the slot's offset. Saturation is tested only for CNT_JOBS, and tuning registers written while a job runs are not tested.
 - The `double` lines of the committed corner, gauss and delay case files are read by no check.

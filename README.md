@@ -101,8 +101,8 @@ RTL:
 change only the job manager and the sequencer, both laid out again here.
 `make netlist-sim` has passed both its checks, reset from X and the smoke
 job, on the 32-lane netlist of the whole top of the RTL before the
-broadcast change. These items, and every other open item, are in the known issues with
-their reasons.
+broadcast change. These items, and every other open item, are in the
+known issues with their reasons.
 
 ## Documents
 

@@ -268,8 +268,8 @@ requirements' figures.
 | next job read after an AXI error inside a pilot or result burst, worst case | 37 cycles | at most 2,000 | `make test` (`burst_pilot_errors`, `burst_write_errors`) |
 | 128 x 512 load from start to LOAD_DONE beside 64 back-to-back target jobs, on the RTL before the broadcast change | 45,819 cycles, the jobs at 11,444 cycles per job | none | `make load-beside-jobs` |
 | watchdog limit 12.5 % above one job's own run, 64 back-to-back jobs of M=64 N=256 K=8, and of M=128 N=512 K=16 | no expiry in either | no expiry | `make test` (`watchdog_b2b`, `watchdog_b2b_target`) |
-| line coverage of `rtl/`, default build | 98.7 % (3,436 of 3,481) | at least 90 % | `make coverage` |
-| branch coverage of `rtl/`, default build | 97.3 % (1,416 of 1,455) | at least 90 % | `make coverage` |
+| line coverage of `rtl/`, default build | 98.7 % (3,455 of 3,500) | at least 90 % | `make coverage` |
+| branch coverage of `rtl/`, default build | 97.3 % (1,421 of 1,460) | at least 90 % | `make coverage` |
 | cover bins of `dv/tb/omp_tb_cover.sv` | 90 of 90 hit | every bin | `make coverage` |
 | SymbiYosys proofs | 5 of 5 pass (SECDED exhaustive, completer unbounded, DMA write side unbounded for requests of up to 8 beats, ring fetch to depth 28, DMA read side to depth 14) | every proof passes | `make formal` |
 | mutants | 40 rows: 33 killed, 5 proved equivalent by eqy, 2 waived | every row killed, proved or waived, at most two waived | `make mutants-ci` |
@@ -283,7 +283,7 @@ target point. The support, crossing and load-beside-jobs figures were
 measured on the previous release's RTL with a plain default build and
 have not been rerun on this one, and the study runs on the model alone.
 
-The coverage and mutant figures come from the six-core CI run below. Ten
+The coverage and mutant figures come from the two-core CI runs below. Ten
 rules of `dv/coverage/exclusions.txt` take out 19 points, each with its reason
 (elaboration-time functions, state defaults that no reachable state takes,
 arms that need more folds than the default build has, and a flag that only
@@ -549,34 +549,32 @@ after another beside a layout of the orthogonalizer's slice, which held
 Each figure is the wall time that `.ci/run` printed for a clean clone with
 an empty HOME.
 
-| target | 6 cores (`taskset -c 2-7`), this release | 2 cores (`taskset -c 0,1`), an earlier tree |
+| target | 2 cores (`taskset -c 0,1`), this release | 6 cores (`taskset -c 2-7`), the previous release |
 |---|---|---|
-| `make lint` | 52 s | 104 s |
-| `make test` | 2,427 s | 2,718 s |
-| `make coverage` | 2 s | 2 s |
-| `make elab` | 112 s | 81 s |
-| `make formal` | 49 s | 36 s |
-| `make mutants-ci` | 345 s | 616 s |
-| all | 2,987 s (50 minutes) | 3,557 s (59 minutes) |
+| `make lint` | 84 s | 52 s |
+| `make test` | 2,409 s | 2,427 s |
+| `make coverage` | 1 s | 2 s |
+| `make elab` | 65 s | 112 s |
+| `make formal` | 35 s | 49 s |
+| `make mutants-ci` | 572 s | 345 s |
+| all | 3,166 s (53 minutes) | 2,987 s (50 minutes) |
 
-The six-core run passed all six targets, with 143 top-level runs in
-`make test` and 40 mutant rows. It is not a timing of record: the shell's
-synthesis of `make synth` ran on the other two cores for its first 23
-minutes, and simulations of other work shared the machine at its start.
-The runs of `make test` add up to 7,505 s (4,113 s on the default build
-and 2,214 s on the 32-lane build), of which the 56 runs that joined it in
-this release take 2,184 s (54 on the 32-lane build, 1,787 s,
-`result_write_splits` on the 64-atom build, 386 s, and `broadcast_row`
-on the default build, 11 s). The probes then moved to their
-shortest seeds, and `result_write_splits` (seed 3) took 188 s where seed 1
-had taken 386 s, in a rerun of the five probe runs alone on the CI run's
-testbenches. This release has not been timed on two cores.
+The two-core run had the machine to itself but for one simulation of
+`make kill-in-pivot-full` on two other cores. It passed lint, test,
+coverage, elab and formal, with 145 top-level runs, and `make mutants-ci`
+failed there on one row whose line had moved (M02). After the table
+followed that line, `make mutants-ci` alone on a new clean clone, pinned
+to the same two cores, passed all 40 rows in 572 s, the figure in the
+table. The full `.ci/run` was not repeated after that change to the
+table.
 
-Most of the time goes to compiling the testbenches: the default build's
-C++ takes about 14 CPU-minutes and the correlation array's unit testbench
-about 7 per build. `watchdog_b2b_target` (658 s) and `cycle_target`
-(639 s) are the longest runs, and in `make mutants-ci` the copies' builds
-take most of the time.
+The runs of `make test` add up to 2,874 s: 2,167 s on the default build
+and 306 s on the 32-lane build, which is now compiled with the optimizer
+(2,214 s in the previous release without it). Most of the time goes to
+compiling the testbenches: the default build's C++ takes about 14
+CPU-minutes and the correlation array's unit testbench about 7 per build.
+`watchdog_b2b_target` (296 s) and `cycle_target` (283 s) are the longest
+runs, and in `make mutants-ci` the copies' builds take most of the time.
 
 ## Known issues
 
@@ -608,8 +606,7 @@ take most of the time.
 - `omp_ring_fetch.sv` (711 lines), `omp_seq_fsm.sv` (667), `omp_dma_rd.sv` (613) and `omp_pkg.sv` (615) pass 600 lines in all, each with under 600 lines that are not blank or comment (594, 589, 503 and 497).
 - The slang cleanup of this release is proved equivalent by eqy for every changed module at builds 0 and 1, except `omp_dict_store` (one line, the fill mask), whose build-0 proof did not finish in 15 minutes and which is proved at build 1 only.
 - The LS unit's own testbench drives Q scale shifts of at most 18 (its committed pivot vectors), so shifts of 19 to 23 are checked only at the top level, by `wide_column` and `qshift_reach` (23), both in `make test` on build 1.
-- `.ci/run` has not been timed on two cores with the 56 runs that joined `make test` in this release. It ran once on six cores beside the last part of `make synth` (see CI time). The two-core figure of 59 minutes is from an earlier tree. From the run times of the six-core run we expect about 80 minutes on two cores, against the 100 minutes that CI must stay under on two cores, but that is an estimate, not a measurement.
-- `kill_in_pivot` (`make test`, build 1) catches the stale pivot result only through the assertion `a_pivot_expected`, because with assertions off the result was dropped and every job still matched the model. Its part behind a long back substitution sweeps only the 32 cycles around the earlier job's result write in `make test`, where the fault did not show on the RTL before the fix. That part failed before the fix only in its full sweep (`make kill-in-pivot-full`), which passed (2,053,170 checks) on the first of the two sequencer commits and was not rerun on the second, which acknowledges a drained kill before an owed pivot result is back.
+- `kill_in_pivot` (`make test`, build 1) catches the stale pivot result only through the assertion `a_pivot_expected`, because with assertions off the result was dropped and every job still matched the model. Its part behind a long back substitution sweeps only the 32 cycles around the earlier job's result write in `make test`, where the fault did not show on the RTL before the fix. That part failed before the fix only in its full sweep (`make kill-in-pivot-full`, outside CI), which passed on this RTL with 2,053,170 checks in 2,274 s.
 - No test in `make test` kills the job in back substitution while a later killed job's drain waits for a pivot result held behind that solve. The reviewer's runs on build 1 (outside the repository) showed the next job read 53 cycles after the second abort on this RTL, against 1,205 cycles with the first sequencer commit alone (`doc/design_review.rst`).
 - On the 64-atom build an abort of the job behind a 64-atom back substitution gives the next job read about 4,530 cycles after the abort write, on this RTL and before it, because both prefetch places are held until the solve ends. `doc/interface.rst` exempts this case only through "when such a read is due", which it does not define. A kill's drain there can last about 4,560 cycles, which moves no job read.
 - `tail_behind_read` takes the cycle of the held entry's read start from the doorbell-to-AR delay measured in its first round, so the points where the write is accepted, before that read starts, rest on that measurement.

@@ -813,10 +813,7 @@ of a load in which no job holds it. The harness proves:
   CQ_HEAD + 256. The harness writes SQ_TAIL and CQ_HEAD in either
   direction as the registers allow, checked against the engine's
   pointers of the setup cycle, and a new value lands in the cycle after
-  the write's access cycle. Each of three changes makes the proof fail
-  at step 4: the old SQ_TAIL rule, which ignored a read in flight, with a
-  fetcher that starts a read in the access cycle, that fetcher alone, and
-  a CQ_HEAD rule with the CQ_TAIL window alone.
+  the write's access cycle.
 - Slot ownership: a job offered to or running on the array never uses a
   slot that a load has begun to write. The slot itself shows LOADING from
   the accepted start on, as ``interface.rst`` requires, while the job

@@ -57,30 +57,20 @@ the block: every fault that the tests inject is reported against the job
 that hit it, and the next job is read within the 2,000-cycle bound. The
 figures below each name the make target that measured them.
 
-This release fixes two faults in units that had already been laid out,
-and lays both units out again:
+On this RTL:
 
-- An SQ_TAIL write equal to SQ_HEAD was accepted while the descriptor
-  read of entry SQ_HEAD was in flight, so SQ_HEAD passed SQ_TAIL and the
-  engine read stale descriptors. Such a write now gets PSLVERR, and so
-  does a CQ_HEAD write that would give back completion entries that the
-  consumed jobs have reserved. Both are checked in the setup cycle, and
-  no descriptor read is issued in the access cycle of either write
-  (`doc/interface.rst`). `tail_behind_read` (`make test`, build 1) sweeps
-  the write cycle by cycle over the start and the end of the read. The
-  ring fetch proof's host now writes SQ_TAIL in either direction, and the
-  proof checks that no read passes SQ_TAIL.
-- A kill while the job's pivot op waited in the LS unit's input register
-  completed the job before the pivot result came back, and the next job
-  took that result as its own (`a_pivot_expected`). The drain now also
-  waits for a pivot result still owed, and the kill is acknowledged once
-  the drain's 32 cycles are over, so that a kill of an earlier job in
-  back substitution is not held up by it. `kill_in_pivot` (`make test`,
-  build 1) sweeps an ABORT and the watchdog limit cycle by cycle over a
-  small job's pivot tests, alone and behind a long back substitution.
-- `omp_job_mgr` and `omp_seq` pass `make pnr` on this RTL (see Layout).
-- The interface note now says when a job's read is issued, and closes
-  nine other gaps that a reader could not settle from it.
+- `omp_job_mgr` and `omp_seq` pass `make pnr` (see Layout).
+- The ring pointer rules (`doc/interface.rst`, PSLVERR and same-cycle
+  rules) are exercised by `tail_behind_read` (`make test`, build 1), which
+  sweeps SQ_TAIL and CQ_HEAD writes cycle by cycle over the start and the
+  end of a descriptor read, and proved by the ring fetch proof
+  (`make formal`), whose host writes SQ_TAIL and CQ_HEAD in either
+  direction.
+- A kill's drain, which waits for a pivot result still owed
+  (`doc/microarchitecture.rst`, Kills), is exercised by `kill_in_pivot`
+  (`make test`, build 1), which sweeps an ABORT and the watchdog limit
+  cycle by cycle over a small job's pivot tests, alone and behind a long
+  back substitution.
 
 Every directed test runs in `make test`, on one build and one seed each,
 under the job rules' AXI port monitor, including the tests that found the
@@ -97,8 +87,8 @@ RTL:
 - `make fuzz-seeds` last ran on the RTL before the broadcast change and
   the fixes of the last two releases.
 
-`make synth` last ran on the RTL before this release's two fixes, which
-change only the job manager and the sequencer, both laid out again here.
+`make synth` last ran on an earlier RTL, which differs from this one only
+in the job manager and the sequencer; both pass `make pnr` on this RTL.
 `make netlist-sim` has passed both its checks, reset from X and the smoke
 job, on the 32-lane netlist of the whole top of the RTL before the
 broadcast change. These items, and every other open item, are in the
@@ -606,9 +596,9 @@ runs, and in `make mutants-ci` the copies' builds take most of the time.
 - `omp_ring_fetch.sv` (711 lines), `omp_seq_fsm.sv` (667), `omp_dma_rd.sv` (613) and `omp_pkg.sv` (615) pass 600 lines in all, each with under 600 lines that are not blank or comment (594, 589, 503 and 497).
 - The slang cleanup of this release is proved equivalent by eqy for every changed module at builds 0 and 1, except `omp_dict_store` (one line, the fill mask), whose build-0 proof did not finish in 15 minutes and which is proved at build 1 only.
 - The LS unit's own testbench drives Q scale shifts of at most 18 (its committed pivot vectors), so shifts of 19 to 23 are checked only at the top level, by `wide_column` and `qshift_reach` (23), both in `make test` on build 1.
-- `kill_in_pivot` (`make test`, build 1) catches the stale pivot result only through the assertion `a_pivot_expected`, because with assertions off the result was dropped and every job still matched the model. Its part behind a long back substitution sweeps only the 32 cycles around the earlier job's result write in `make test`, where the fault did not show on the RTL before the fix. That part failed before the fix only in its full sweep (`make kill-in-pivot-full`, outside CI), which passed on this RTL with 2,053,170 checks in 2,274 s.
-- No test in `make test` kills the job in back substitution while a later killed job's drain waits for a pivot result held behind that solve. The reviewer's runs on build 1 (outside the repository) showed the next job read 53 cycles after the second abort on this RTL, against 1,205 cycles with the first sequencer commit alone (`doc/design_review.rst`).
-- On the 64-atom build an abort of the job behind a 64-atom back substitution gives the next job read about 4,530 cycles after the abort write, on this RTL and before it, because both prefetch places are held until the solve ends. `doc/interface.rst` exempts this case only through "when such a read is due", which it does not define. A kill's drain there can last about 4,560 cycles, which moves no job read.
+- `kill_in_pivot` (`make test`, build 1) catches a stale pivot result only through the assertion `a_pivot_expected`, not through its comparison of the jobs' results with the model. Its part behind a long back substitution sweeps only the 32 cycles around the earlier job's result write in `make test`; the whole sweep is `make kill-in-pivot-full`, outside CI, which passed on this RTL with 2,053,170 checks in 2,274 s.
+- No test in `make test` kills the job in back substitution while a later killed job's drain waits for a pivot result held behind that solve. The review's runs on build 1 (outside the repository) showed the next job read 53 cycles after the second abort on this RTL (`doc/design_review.rst`).
+- On the 64-atom build an abort of the job behind a 64-atom back substitution gives the next job read about 4,530 cycles after the abort write, because both prefetch places are held until the solve ends. `doc/interface.rst` exempts this case only through "when such a read is due", which it does not define. A kill's drain there can last about 4,560 cycles, which moves no job read.
 - `tail_behind_read` takes the cycle of the held entry's read start from the doorbell-to-AR delay measured in its first round, so the points where the write is accepted, before that read starts, rest on that measurement.
 - No mutant row was drawn on the lines of this release's two fixes, so the mutant table does not measure how well the new tests find faults there.
 - `make synth` was not rerun on this release's RTL. The two fixes change only the job manager and the sequencer, whose layouts on this RTL pass.
